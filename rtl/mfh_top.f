@@ -1,0 +1,13 @@
+rtl/mfh_pkg.sv
+rtl/mfh_rst_sync.sv
+rtl/mfh_sram_sp.sv
+rtl/mfh_rotator.sv
+rtl/mfh_ctb_addr.sv
+rtl/mfh_ctb_ring.sv
+rtl/mfh_ctb.sv
+rtl/mfh_timebase.sv
+rtl/mfh_regs.sv
+rtl/mfh_sect_table.sv
+rtl/mfh_ingress.sv
+rtl/mfh_playout.sv
+rtl/mfh_top.sv
