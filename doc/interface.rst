@@ -15,7 +15,11 @@ We use these terms throughout.
 - A beat is 512 bits. Lane ``i`` is bits ``32*i+31:32*i``.
 - ``K = 12 x PRBs`` is the number of REs of a symbol, at most 3,300.
 - ``L`` is the layer count, 1 to 16.
-- A cycle is one period of ``clk_i`` (320 MHz, 3.125 ns).
+- A cycle is one period of ``clk_i`` (320 MHz, 3.125 ns). A value is in
+  cycle ``t`` when it is driven at the rising edge that starts cycle ``t``,
+  held during it and sampled at the edge that ends it. This holds for inputs
+  and outputs alike: an AXIS beat with ``tvalid`` high during cycle ``t`` is
+  taken in cycle ``t``, and a precoder beat of cycle ``t`` is held during it.
 
 Clock and reset
 ---------------
@@ -43,7 +47,8 @@ released the first cycle after reset.
      - 0 until the first play-out
    * - ``comb_ready_o``
      - 0
-     - 0 until the initial clear ends (3,312 cycles)
+     - 0 until the initial clear ends (3,312 cycles), and 0 while the uplink
+       is not built
    * - ``pready_o``
      - 0
      - 1 in every cycle (no wait states)
@@ -346,8 +351,7 @@ Block time
 ~~~~~~~~~~
 
 The block's time is ``time_ns_i`` delayed by ``TIME_LATENCY = 6`` cycles. The
-value presented at the clock edge that starts cycle ``t`` is the block time of
-cycle ``t + 6``. ``time_step_i`` is delayed in the same way, and the cycle in
+value of ``time_ns_i`` in cycle ``t`` is the block time of cycle ``t + 6``. ``time_step_i`` is delayed in the same way, and the cycle in
 which the delayed flag is set is the step cycle. Every instant below refers to
 block time. An instant ``X`` is reached in the first cycle whose block time is
 at or past ``X``, and every action tied to it happens on exactly that cycle.
@@ -407,7 +411,7 @@ The configuration of a symbol is the active set at the moment the timebase
 generated the first symbol of its slot. A committed set therefore takes effect
 at a slot boundary, every symbol of one slot uses one set, and
 ``APPLIED_SLOT`` reports the first slot number (low 32 bits) that uses the
-newest set. The timebase generates symbols at most eight ahead of the oldest
+newest set. After an enable it reports the first slot scheduled. The timebase generates symbols at most eight ahead of the oldest
 symbol whose symbol start has not been reached.
 
 When a new set changes ``SLOT_PERIOD``, the timebase aligns again at the slot
@@ -415,13 +419,13 @@ boundary. With ``T_b`` the start of the slot it was about to generate under
 the old period, the first slot of the new set is ``q' = ceil(T_b /
 SLOT_PERIOD_new)``, starting at ``q' x SLOT_PERIOD_new``. The slot number and
 the symbol numbers then agree with a peer that counts whole periods since time
-zero.
+zero, and ``APPLIED_SLOT`` reports ``q'``.
 
 Three rules keep the downlink safe whatever two sets meet at a changeover.
 A symbol that breaks one of them is abandoned and counted.
 
-- Order. A symbol whose window open or play-out instant lies before that of
-  the symbol scheduled just before it is skipped by the timebase.
+- Order. A symbol any of whose five instants lies at or before the same
+  instant of the symbol scheduled just before it is skipped by the timebase.
 - Slot. A symbol whose window opens while the DL slot at the ring pointer is
   not FREE gets no slot. Its packets are then late.
 - Play-out. A symbol whose prefetch cycle comes before the last beat of the
@@ -434,7 +438,8 @@ Time step
 In the step cycle every symbol whose window has opened and whose play-out has
 not completed is abandoned and counted once. A play-out in progress sends the
 beat of the step cycle with ``pre_last_o`` and ``pre_abort_o`` set and no beat
-after it. A symbol in prefetch sends nothing. Every DL slot that was RECEIVING
+after it. A symbol in prefetch sends nothing, and so does a symbol whose
+play-out instant is the step cycle. Every DL slot that was RECEIVING
 or PLAYING goes to CLEAR, and the abandoned slots are cleared in parallel in
 3,312 cycles. Scheduled symbols whose window had not opened are dropped
 without being counted.
@@ -463,7 +468,8 @@ first that fails decides the outcome.
 2. Window. When the schedule is stopped, or the frame's symbol has no open
    window in the cycle of its first beat, the frame is early if its symbol is
    at or after the next symbol whose window has not yet opened, and late
-   otherwise. When the schedule is stopped every such frame is early.
+   otherwise. When the schedule is stopped, or while it aligns and no such
+   next symbol is known, every such frame is early.
 3. Range, against the symbol's own snapshot. A stream at or above its layer
    count, or ``start + count`` above its PRB count, is malformed.
 4. Sequence, kept per message type (DL U-plane, DL C-plane, UL C-plane) and
@@ -485,7 +491,9 @@ the next good packet.
 The length of a U-plane frame is known only at its last beat. The checks and
 every state update are made on the header. When the length at the last beat
 differs from ``32 + 48 x count``, the frame's outcome becomes malformed, and
-the rows it had already written stay. Beats past the expected count are not
+the rows it had already written stay. Its last beat is not written. The
+section's received count and next PRB keep the update made on the header, as
+for an accepted packet. Beats past the expected count are not
 written.
 
 .. list-table:: Outcomes and counters
@@ -546,7 +554,9 @@ whose ``k`` lies in the packet's own range ``[12 x start, 12 x (start +
 count))``. A write reaches the symbol's slot only while the slot is
 RECEIVING. A packet that still has beats to write when its slot leaves
 RECEIVING loses them and is counted once in ``DL_UNDERRUN``, whatever took the
-slot (prefetch, abandon or time step).
+slot (prefetch, abandon or time step). From the cycle its slot leaves
+RECEIVING no further beat of the packet is written, even after the slot has
+been given to another symbol.
 
 Play-out
 ~~~~~~~~
@@ -560,7 +570,9 @@ because every DL slot is cleared whole after use. ``DL_PLAYED`` counts
 symbols whose last beat left without an abort.
 
 A symbol that has no slot sends nothing. Its abandonment is counted at its
-window open.
+window open. A symbol abandoned at its own prefetch by the play-out rule is
+counted in ``ABANDONED`` only, and its sections are not counted as missing.
+The DL slot ring pointer advances only when a slot is allocated.
 
 Uplink
 ------
@@ -569,9 +581,10 @@ The uplink scheduler, pacer and egress framer follow this section. They are
 not built yet (see the README's known issues), and the ports stay inactive.
 
 - A combiner beat with ``comb_first_i`` starts symbol ``comb_symbol_i`` in the
-  next UL slot. The symbol is complete after exactly ``K`` beats, with ``K``
-  from the symbol's UL context. A new first beat before the ``K``-th beat
-  makes the symbol incomplete and it is discarded. Beats past ``K`` are
+  next UL slot. The symbol is complete, and its slot FULL, once its ``K``-th
+  column has been written to the banks, with ``K`` from the symbol's UL
+  context. A new first beat before the ``K``-th beat makes the symbol
+  incomplete. It is discarded and the new symbol fills the same slot. Beats past ``K`` are
   discarded. A symbol without a live UL context is discarded. Each of these
   counts in ``UL_INCOMPLETE``.
 - A UL context is allocated at the symbol's window open, holds up to 64
@@ -589,7 +602,9 @@ not built yet (see the README's known issues), and the ports stay inactive.
   ``UL_LATE``.
 - Whenever a UL slot is released under a frame on the wire, for any reason
   (overrun, context expiry or time step), the frame is finished with zero
-  payload and ``m_axis_tuser_o`` set on its last beat.
+  payload and ``m_axis_tuser_o`` set on its last beat. The frame notes the
+  release in the cycle it happens, so it never reads the slot again after
+  the slot has been refilled.
 - When the combiner starts symbol ``n + 2`` while sections of ``n`` are still
   pending, those sections are dropped and counted in ``UL_OVERRUN``.
 - The pacer is a token bucket in 1/16-byte units, adding ``PACER_RATE`` per
@@ -609,7 +624,8 @@ passes, the set becomes active at the next slot boundary of the timebase,
 ``APPLIED_SLOT`` reports the first slot that uses it, and
 ``IRQ_STATUS.APPLIED`` is set. When the schedule is stopped a passed set
 becomes active at once. When the check fails, the active set is kept,
-``CHECK_CODE`` says why, and ``IRQ_STATUS.REFUSED`` is set.
+``CHECK_CODE`` says why, and ``IRQ_STATUS.REFUSED`` is set. ``CHECK_CODE``
+keeps the code of the last refusal when a later set passes.
 
 From the write that sets ``COMMIT`` until the set is active or refused,
 ``STATUS.BUSY`` is 1, and a write to any shadow register or a second
@@ -738,7 +754,7 @@ exactly the set that was checked.
    * - 0x180 + 4s
      - UL_DEADLINE[s], s = 0 to 15
      - shadow
-     - 200000
+     - 50000
      - ns after ``S(n)``
    * - 0x200 + a
      - active copy of shadow ``0x100 + a``
@@ -755,8 +771,9 @@ The reset offsets are those of 30 kHz normal cyclic prefix in whole ns: 0,
 36198, 71875, 107552, 143229, 178906, 214583, 250260, 285937, 321614, 357291,
 392968, 428645 and 464322.
 
-A read or write of an address not in the map, a write to a read-only register
-or counter is answered with ``PSLVERR`` and has no effect. ``IRQ_STATUS`` bits
+A read or write of an address not in the map, or a write to a read-only
+register, is answered with ``PSLVERR`` and has no effect. Counters are not
+read-only in this sense: a write clears them without an error. ``IRQ_STATUS`` bits
 are cleared by writing 1. ``CTRL.COMMIT`` is write-one. Writing ``CTRL`` with
 ``COMMIT`` set and ``ENABLE`` changed applies the enable first.
 
@@ -917,6 +934,8 @@ Concurrent requests
      - late
    * - window open in the cycle of a frame's first beat
      - in the window
+   * - abandon or time step between a frame's first beat and its table lookup
+     - U-plane unmatched, C-plane conflict
    * - prefetch while a packet of the symbol is still arriving
      - the rest of the packet is discarded and counted as underrun
    * - ENABLE cleared and COMMIT set in one write

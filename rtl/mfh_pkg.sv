@@ -234,6 +234,7 @@ package mfh_pkg;
     logic cplane;  // store a descriptor, else match a U-plane packet
     logic ul;  // UL C-plane descriptor
     logic [1:0] slot;  // DL context
+    logic [SYM_W-1:0] symbol;  // checked against the context, which may have been freed
     logic [LAYER_W-1:0] stream;
     logic [SECT_W-1:0] section;
     logic [PRB_W-1:0] start_prb;

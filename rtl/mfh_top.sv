@@ -76,6 +76,7 @@ module mfh_top
   logic             cfg_apply;
   logic [SLOT_NUM_W-1:0] cfg_apply_slot;
   logic             tb_running;
+  logic             dl_ring_ready;
   mfh_dl_cnt_ev_t   dl_cnt_ev;
 
   mfh_regs u_regs (
@@ -101,6 +102,7 @@ module mfh_top
     .cfg_apply_i          (cfg_apply),
     .cfg_apply_slot_i     (cfg_apply_slot),
     .tb_running_i         (tb_running),
+    .ring_ready_i         (dl_ring_ready),
     .dl_cnt_ev_i          (dl_cnt_ev)
   );
 
@@ -152,7 +154,6 @@ module mfh_top
   mfh_slot_state_e [DL_SLOTS-1:0]        dl_slot_state;
   logic [DL_SLOTS-1:0][SYM_W-1:0]        dl_slot_symbol;
   logic [2:0]                            dl_ring_abandoned;
-  logic                                  dl_ring_ready;
   logic                                  dl_wr_valid;
   logic [1:0]                            dl_wr_slot;
   logic [LAYER_W-1:0]                    dl_wr_layer;
@@ -376,6 +377,6 @@ module mfh_top
                        ul_slot_state, ul_slot_symbol, ul_alloc_ok, ul_alloc_slot,
                        ul_ring_abandoned, ul_ring_ready, ul_wr_discard, ul_rd_ready,
                        ul_rd_data, ul_rd_data_valid, ul_rd_discard, ev_sym_start,
-                       ev_playout.cfg, block_time, dl_ring_ready};
+                       ev_playout.cfg, block_time, cfg_pending_derived};
 
 endmodule
