@@ -1,0 +1,90 @@
+// Configuration check written from the check-code table of the interface specification.
+
+function automatic longint unsigned shortest_span(set_t s, int unsigned j);
+  longint unsigned best;
+  best = 64'hFFFF_FFFF_FFFF;
+  for (int unsigned i = 0; i < 14; i++) begin
+    longint unsigned later;
+    longint unsigned span;
+    if (i + j >= 14) begin
+      later = longint'(s[8'h40 + 4 * (i + j - 14)]) + longint'(s[8'h04]);
+    end else begin
+      later = longint'(s[8'h40 + 4 * (i + j)]);
+    end
+    span = later - longint'(s[8'h40 + 4 * i]);
+    if (span < best) best = span;
+  end
+  return best;
+endfunction
+
+function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_prbs);
+  int unsigned     layers;
+  int unsigned     prbs;
+  int unsigned     mtu;
+  longint unsigned period;
+  longint unsigned advance;
+  longint unsigned early;
+  longint unsigned late;
+  longint unsigned lead;
+  longint unsigned rate;
+  longint unsigned overhead;
+  longint unsigned max_deadline;
+  int unsigned     beats;
+  longint unsigned k;
+  longint unsigned packets;
+  longint unsigned bytes;
+  real             cycle_ns;
+
+  cycle_ns = 3.125;
+  layers   = s[8'h00][20:16];
+  prbs     = s[8'h00][8:0];
+  period   = s[8'h04];
+  advance  = s[8'h08];
+  early    = s[8'h0C];
+  late     = s[8'h10];
+  lead     = s[8'h14];
+  mtu      = s[8'h18][13:0];
+  rate     = s[8'h34][15:0];
+  overhead = s[8'h38][7:0];
+  max_deadline = 0;
+  for (int unsigned i = 0; i < 16; i++) begin
+    if (s[8'h80 + 4 * i] > max_deadline) max_deadline = s[8'h80 + 4 * i];
+  end
+  max_pkt_prbs = 0;
+
+  if (layers < 1 || layers > 16) return 1;
+  if (prbs < 1 || prbs > 275) return 2;
+  if (mtu < 66 || mtu > 9000) return 3;
+  for (int unsigned i = 0; i < 13; i++) begin
+    if (s[8'h40 + 4 * i] >= s[8'h40 + 4 * (i + 1)]) return 4;
+  end
+  if (longint'(s[8'h40 + 4 * 13]) >= period) return 4;
+  if (lead < 40 || lead > 1000) return 5;
+  max_pkt_prbs = (mtu - 18) / 48;
+  beats = (32 + 48 * max_pkt_prbs + 63) / 64;
+  if (real'(late) < real'(lead) + real'(beats + 16) * cycle_ns) return 6;
+  if (early <= late) return 7;
+  k = 12 * prbs;
+  if (real'(early) > real'(shortest_span(s, 3)) - real'(k + 3328) * cycle_ns) return 8;
+  if (early + advance + max_deadline >= shortest_span(s, 4)) return 9;
+  packets = layers * ((prbs + max_pkt_prbs - 1) / max_pkt_prbs);
+  bytes   = layers * prbs * 48 + packets * (32 + overhead);
+  // 16 x bytes / rate x 25/8 > Tmin(1), kept in integers so the boundary is exact
+  if (16 * bytes * 25 > 8 * shortest_span(s, 1) * rate) return 10;
+  if (real'(k) * cycle_ns + real'(lead) > real'(shortest_span(s, 1))) return 11;
+  return 0;
+endfunction
+
+// A set that passes: reset values with UL deadlines short enough for rule 9
+function automatic set_t good_set();
+  set_t s;
+  s = reset_set();
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 50000;
+  return s;
+endfunction
+
+// Evenly spaced offsets, so that every Tmin(j) is j x spacing
+function automatic void even_offsets(ref set_t s, input int unsigned spacing);
+  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * spacing;
+  s[8'h04] = 14 * spacing;
+endfunction

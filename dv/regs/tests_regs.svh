@@ -1,0 +1,475 @@
+// Test cases of the register testbench, included inside tb_regs.
+
+// Reset values, read in the first cycle after reset
+task automatic test_reset_values();
+  set_t s;
+  start_test();
+  s = reset_set();
+  psel    = 1'b1;
+  penable = 1'b0;
+  pwrite  = 1'b0;
+  paddr   = ID;
+  @(posedge clk);
+  #1;
+  penable = 1'b1;
+  @(negedge clk);
+  if (!pready || pslverr || prdata != 32'h4D46_4801) fail_check("ID right after reset");
+  @(posedge clk);
+  #1;
+  psel    = 1'b0;
+  penable = 1'b0;
+  expect_read(CTRL, 0, "CTRL");
+  expect_read(STATUS, 0, "STATUS");
+  ring_ready = 1'b1;
+  tb_running = 1'b1;
+  expect_read(STATUS, 32'h5, "STATUS running and ready");
+  ring_ready = 1'b0;
+  tb_running = 1'b0;
+  expect_read(APPLIED_SLOT, 0, "APPLIED_SLOT");
+  expect_read(IRQ_STATUS, 0, "IRQ_STATUS");
+  expect_read(IRQ_ENABLE, 0, "IRQ_ENABLE");
+  expect_read(CHECK_CODE, 0, "CHECK_CODE");
+  expect_read(MAX_PKT_PRBS, 187, "MAX_PKT_PRBS");
+  foreach (s[offset]) begin
+    expect_read(SHADOW + 12'(offset), s[offset], "shadow reset");
+    expect_read(ACTIVE + 12'(offset), s[offset], "active reset");
+  end
+  for (int c = 0; c < COUNTERS; c++) expect_read(COUNTER + 12'(4 * c), 0, "counter reset");
+  if (irq) fail_check("irq after reset");
+  if (enable) fail_check("enable after reset");
+  if (cfg_pending_valid) fail_check("pending after reset");
+  end_test("regs_reset_values");
+endtask
+
+// Shadow words read back their writable bits, byte strobes honoured
+task automatic test_read_write();
+  set_t s;
+  start_test();
+  s = reset_set();
+  foreach (words[w]) begin
+    logic [31:0] data;
+    data = $urandom();
+    write_reg(SHADOW + 12'(words[w].offset), data);
+    if (last_error) fail_check("PSLVERR on a shadow write");
+    expect_read(SHADOW + 12'(words[w].offset), data & words[w].mask, "shadow");
+    // One byte at a time: the others keep their value
+    apb(1'b1, SHADOW + 12'(words[w].offset), ~data, 4'b0010);
+    expect_read(SHADOW + 12'(words[w].offset),
+                ((data & 32'hFFFF_00FF) | (~data & 32'h0000_FF00)) & words[w].mask,
+                "shadow byte strobe");
+    expect_read(ACTIVE + 12'(words[w].offset), s[words[w].offset], "active untouched");
+  end
+  write_reg(IRQ_ENABLE, 32'hFFFF_FFFF);
+  expect_read(IRQ_ENABLE, 32'h7, "IRQ_ENABLE bits");
+  apb(1'b1, CTRL, 32'h1, 4'b0000);
+  expect_read(CTRL, 0, "CTRL without strobe");
+  write_reg(CTRL, 32'h1);
+  expect_read(CTRL, 1, "CTRL ENABLE");
+  if (!enable) fail_check("enable_o");
+  end_test("regs_read_write");
+endtask
+
+// PSLVERR: unmapped addresses, read-only registers, no effect
+task automatic test_pslverr();
+  logic [11:0] unmapped[$] = '{12'h020, 12'h0FC, 12'h13C, 12'h078, 12'h07C, 12'h1C0,
+                               12'h23C, 12'h2C0, 12'h34C, 12'h37C, 12'h400, 12'hFFC};
+  logic [11:0] read_only[$] = '{ID, STATUS, APPLIED_SLOT, CHECK_CODE, MAX_PKT_PRBS,
+                                12'h200, 12'h204, 12'h240, 12'h2BC};
+  set_t s;
+  start_test();
+  s = reset_set();
+  foreach (unmapped[a]) begin
+    apb(1'b0, unmapped[a], '0, 4'h0);
+    if (!last_error || last_data != 0) fail_check($sformatf("read of 0x%03h", unmapped[a]));
+    apb(1'b1, unmapped[a], 32'hFFFF_FFFF, 4'hF);
+    if (!last_error) fail_check($sformatf("write of 0x%03h", unmapped[a]));
+  end
+  foreach (read_only[a]) begin
+    logic [31:0] previous;
+    read_reg(read_only[a], previous);
+    apb(1'b1, read_only[a], ~previous, 4'hF);
+    if (!last_error) fail_check($sformatf("write of read-only 0x%03h", read_only[a]));
+    expect_read(read_only[a], previous, "read-only unchanged");
+  end
+  // Bits 1:0 of the address are ignored
+  expect_read(ID | 12'h003, 32'h4D46_4801, "ID with low address bits");
+  // Counters clear on a write, without an error
+  cnt_ev.rx_frame = 1'b1;
+  wait_cycles(1);
+  cnt_ev.rx_frame = 1'b0;
+  apb(1'b1, COUNTER, 32'h1234, 4'h0);
+  if (last_error) fail_check("PSLVERR on a counter write");
+  expect_read(COUNTER, 0, "counter cleared");
+  end_test("regs_pslverr");
+endtask
+
+// Commit while stopped: BUSY, locked shadow, second commit refused, applied at once
+task automatic test_commit_stopped();
+  set_t        s;
+  int unsigned mpp;
+  int unsigned cycles;
+  logic [31:0] status;
+  start_test();
+  s = good_set();
+  s[8'h18] = 1500;
+  s[8'h00] = 32'h0004_0064;  // 4 layers, 100 PRBs
+  if (model_code(s, mpp) != 0) fail_check("bench: set does not pass");
+  write_set(s);
+  write_reg(IRQ_ENABLE, 32'h1);
+  write_reg(CTRL, 32'h2);
+  read_reg(STATUS, status);
+  if (!status[1]) fail_check("BUSY not set by COMMIT");
+  expect_read(CTRL, 0, "COMMIT reads 0");
+  apb(1'b1, SHADOW + 12'h18, 32'd2000, 4'hF);
+  if (!last_error) fail_check("shadow write while busy accepted");
+  apb(1'b1, CTRL, 32'h2, 4'hF);
+  if (!last_error) fail_check("second COMMIT accepted");
+  expect_read(SHADOW + 12'h18, 1500, "shadow kept while busy");
+  wait_idle(cycles);
+  foreach (s[offset]) expect_read(ACTIVE + 12'(offset), s[offset], "active after commit");
+  expect_read(MAX_PKT_PRBS, mpp, "MAX_PKT_PRBS");
+  expect_read(IRQ_STATUS, 32'h1, "APPLIED");
+  expect_read(CHECK_CODE, 0, "no refusal");
+  if (!irq) fail_check("irq with APPLIED enabled");
+  if (cfg_active.mtu != 1500 || cfg_derived.max_pkt_prbs != PRB_W'(mpp)) fail_check("cfg_active_o");
+  write_reg(IRQ_STATUS, 32'h1);
+  expect_read(IRQ_STATUS, 0, "APPLIED cleared");
+  if (irq) fail_check("irq after clear");
+  // A write after the commit is accepted again
+  write_reg(SHADOW + 12'h18, 2000);
+  if (last_error) fail_check("shadow write after commit");
+  end_test("regs_commit_stopped");
+endtask
+
+// Commit while running: the set waits for the timebase's slot boundary
+task automatic test_commit_pending();
+  set_t        s;
+  int unsigned mpp;
+  logic [31:0] status;
+  int unsigned waited;
+  start_test();
+  tb_running = 1'b1;
+  s = good_set();
+  s[8'h18] = 8000;
+  s[8'h00] = 32'h0008_0113;
+  write_set(s);
+  write_reg(CTRL, 32'h3);  // ENABLE and COMMIT in one write
+  if (!enable) fail_check("ENABLE not applied with COMMIT");
+  waited = 0;
+  while (!cfg_pending_valid && waited < 2000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (!cfg_pending_valid) fail_check("no pending set");
+  if (cfg_pending.mtu != 8000 || cfg_pending.layers != 8) fail_check("pending set differs");
+  void'(model_code(s, mpp));
+  if (cfg_pending_derived.max_pkt_prbs != PRB_W'(mpp)) fail_check("pending max_pkt_prbs");
+  wait_cycles(50);
+  read_reg(STATUS, status);
+  if (status != 32'h3) fail_check($sformatf("STATUS 0x%0h while waiting", status));
+  expect_read(ACTIVE + 12'h18, 9000, "active kept while waiting");
+  @(posedge clk);
+  #1;
+  cfg_apply      = 1'b1;
+  cfg_apply_slot = 32'hDEAD_0123;
+  @(posedge clk);
+  #1;
+  cfg_apply = 1'b0;
+  if (cfg_pending_valid) fail_check("pending after apply");
+  if (cfg_active.mtu != 8000) fail_check("active not updated on apply");
+  expect_read(APPLIED_SLOT, 32'hDEAD_0123, "APPLIED_SLOT");
+  expect_read(ACTIVE + 12'h00, 32'h0008_0113, "active CARRIER");
+  expect_read(MAX_PKT_PRBS, mpp, "MAX_PKT_PRBS after apply");
+  expect_read(STATUS, 32'h1, "not busy after apply");
+  expect_read(IRQ_STATUS, 32'h1, "APPLIED");
+
+  // A waiting set applies at once when the schedule stops
+  s[8'h18] = 66;
+  write_reg(SHADOW + 12'h18, 66);
+  write_reg(CTRL, 32'h3);
+  waited = 0;
+  while (!cfg_pending_valid && waited < 2000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  tb_running = 1'b0;
+  wait_cycles(2);
+  if (cfg_pending_valid || cfg_active.mtu != 66) fail_check("set not applied on stop");
+  expect_read(MAX_PKT_PRBS, 1, "MAX_PKT_PRBS at MTU 66");
+  end_test("regs_commit_pending");
+endtask
+
+// Commit one set and compare the refusal code with the model
+task automatic check_code(input set_t s, input int unsigned intended, input string what);
+  int unsigned mpp;
+  int unsigned expected;
+  int unsigned cycles;
+  logic [31:0] code;
+  logic [31:0] irq_status;
+  expected = model_code(s, mpp);
+  if (intended != 99 && expected != intended) begin
+    fail_check($sformatf("bench: %s gives code %0d in the model, meant %0d", what, expected,
+                         intended));
+  end
+  write_reg(IRQ_STATUS, 32'h7);
+  write_reg(CHECK_CODE, 0);
+  write_set(s);
+  write_reg(CTRL, 32'h2);
+  wait_idle(cycles);
+  read_reg(IRQ_STATUS, irq_status);
+  read_reg(CHECK_CODE, code);
+  if (expected == 0) begin
+    if (irq_status != 32'h1) fail_check($sformatf("%s: refused with %0d", what, code));
+    if (cfg_derived.max_pkt_prbs != PRB_W'(mpp)) fail_check($sformatf("%s: max_pkt_prbs", what));
+  end else begin
+    if (irq_status != 32'h2 || code != expected) begin
+      fail_check($sformatf("%s: code %0d irq 0x%0h, expected code %0d", what, code,
+                           irq_status, expected));
+    end
+  end
+endtask
+
+// Every rule, each just outside and just inside its limit
+task automatic test_check_codes();
+  set_t s;
+  set_t base;
+  start_test();
+  base = good_set();
+
+  check_code(base, 0, "good set");
+  s = base; s[8'h00] = 32'h0000_0113; check_code(s, 1, "no layers");
+  s = base; s[8'h00] = 32'h0011_0113; check_code(s, 1, "17 layers");
+  s = base; s[8'h00] = 32'h0010_0000; check_code(s, 2, "no PRBs");
+  s = base; s[8'h00] = 32'h0010_0114; check_code(s, 2, "276 PRBs");
+  s = base; s[8'h18] = 65; check_code(s, 3, "MTU 65");
+  s = base; s[8'h18] = 9001; check_code(s, 3, "MTU 9001");
+  s = base; s[8'h00] = 32'h0001_0113; s[8'h18] = 66; check_code(s, 0, "MTU 66");
+  s = base; s[8'h44] = 0; check_code(s, 4, "equal offsets");
+  s = base; s[8'h74] = 500000; check_code(s, 4, "last offset at the period");
+  s = base; s[8'h14] = 39; check_code(s, 5, "lead 39");
+  s = base; s[8'h14] = 1001; check_code(s, 5, "lead 1001");
+  s = base; s[8'h14] = 1000; check_code(s, 0, "lead 1000");
+  s = base; s[8'h10] = 540; check_code(s, 6, "late 540");
+  s = base; s[8'h10] = 541; check_code(s, 0, "late 541");
+  s = base; s[8'h0C] = 2000; check_code(s, 7, "early equal to late");
+
+  // Rule 8: Tmin(3) = 107031, K = 3300, limit 86318.5
+  s = base; s[8'h0C] = 86319; check_code(s, 8, "early 86319");
+  s = base; s[8'h0C] = 86318;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
+  check_code(s, 0, "early 86318");
+
+  // Rule 9: Tmin(4) = 142708
+  s = base; s[8'h9C] = 67708; check_code(s, 9, "deadline 67708");
+  s = base; s[8'h9C] = 67707; check_code(s, 0, "deadline 67707");
+
+  // Rule 10: a full symbol drains in 17039.36 ns at 100 Gb/s
+  s = base; even_offsets(s, 17039); s[8'h0C] = 20000;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 20000;
+  check_code(s, 10, "drain spacing 17039");
+  even_offsets(s, 17040);
+  check_code(s, 0, "drain spacing 17040");
+  s = base; s[8'h34] = 0; check_code(s, 10, "pacer rate 0");
+
+  // Rule 11: K x 3.125 + 50 = 10362.5 ns, one layer so that rule 10 holds
+  s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10362); s[8'h0C] = 10000;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
+  check_code(s, 11, "play-out spacing 10362");
+  s[8'h04] = 14 * 10363;
+  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10363;
+  check_code(s, 0, "play-out spacing 10363");
+
+  // The active set keeps the last passed set through refusals
+  expect_read(ACTIVE + 12'h40 + 12'd4, 10363, "active after the last pass");
+  end_test("regs_check_codes");
+endtask
+
+// Random sets near the limits, code against the model
+task automatic test_check_random();
+  set_t        s;
+  int unsigned mpp;
+  int unsigned codes_seen[12];
+  int unsigned reached;
+  reached = 0;
+  foreach (codes_seen[c]) codes_seen[c] = 0;
+  start_test();
+  for (int n = 0; n < 150; n++) begin
+    int unsigned spacing;
+    s = good_set();
+    spacing = 9000 + $urandom_range(0, 30000);
+    even_offsets(s, spacing);
+    if ($urandom_range(0, 3) == 0) s[8'h48] = s[8'h44] + $urandom_range(0, 3) - 1;
+    s[8'h00] = {11'b0, 5'($urandom_range(0, 17)), 7'b0, 9'($urandom_range(0, 280))};
+    s[8'h18] = $urandom_range(60, 9010);
+    s[8'h14] = $urandom_range(35, 1005);
+    s[8'h10] = $urandom_range(400, 3000);
+    s[8'h0C] = $urandom_range(1000, 3 * spacing);
+    s[8'h08] = $urandom_range(0, 20000);
+    s[8'h34] = $urandom_range(0, 1000);
+    s[8'h38] = $urandom_range(0, 255);
+    for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = $urandom_range(0, 2 * spacing);
+    check_code(s, 99, $sformatf("random set %0d", n));
+    codes_seen[model_code(s, mpp)]++;
+  end
+  // The random sets must reach most rules, or the run proves little
+  foreach (codes_seen[c]) if (codes_seen[c] != 0) reached++;
+  if (reached < 9) fail_check($sformatf("random sets reach only %0d codes", reached));
+  end_test("regs_check_random");
+endtask
+
+// Counters: pulses, counts, clear with an event in the clearing cycle
+task automatic test_counters();
+  int unsigned expected[COUNTERS];
+  start_test();
+  foreach (expected[c]) expected[c] = 0;
+  for (int n = 0; n < 40; n++) begin
+    mfh_dl_cnt_ev_t e;
+    e = mfh_dl_cnt_ev_t'({$urandom(), $urandom()});
+    @(posedge clk);
+    #1;
+    cnt_ev = e;
+    expected[0]  += e.rx_frame;
+    expected[1]  += e.rx_accept_u;
+    expected[2]  += e.rx_accept_c;
+    expected[3]  += e.rx_malformed;
+    expected[4]  += e.rx_early;
+    expected[5]  += e.rx_late;
+    expected[6]  += e.rx_duplicate;
+    expected[7]  += e.rx_out_of_seq;
+    expected[8]  += e.rx_unmatched;
+    expected[9]  += e.rx_conflict;
+    expected[10] += e.dl_missing;
+    expected[11] += e.dl_underrun;
+    expected[12] += e.abandoned;
+    expected[13] += e.dl_played;
+    expected[14] += e.time_step;
+  end
+  @(posedge clk);
+  #1;
+  cnt_ev = '0;
+  for (int c = 0; c < COUNTERS; c++) begin
+    expect_read(COUNTER + 12'(4 * c), expected[c], $sformatf("counter %0d", c));
+  end
+
+  // Clear in the cycle of an event: the counter keeps that cycle's count
+  apb(1'b1, COUNTER + 12'h28, 0, 4'hF);  // DL_MISSING, plain clear
+  expect_read(COUNTER + 12'h28, 0, "DL_MISSING cleared");
+  cnt_ev.dl_missing = 7'd9;
+  @(posedge clk);
+  #1;
+  cnt_ev = '0;
+  // Setup phase now, access phase next cycle with the event in it
+  psel    = 1'b1;
+  pwrite  = 1'b1;
+  paddr   = COUNTER + 12'h28;
+  pwdata  = 0;
+  pstrb   = 4'hF;
+  @(posedge clk);
+  #1;
+  penable           = 1'b1;
+  cnt_ev.dl_missing = 7'd5;
+  @(posedge clk);
+  #1;
+  psel    = 1'b0;
+  penable = 1'b0;
+  cnt_ev  = '0;
+  expect_read(COUNTER + 12'h28, 5, "cleared with an event in the cycle");
+  expect_read(COUNTER + 12'h30, expected[12], "ABANDONED unchanged by another clear");
+
+  // Saturation, on narrow counters of the same module
+  for (int n = 0; n < 3; n++) begin
+    @(posedge clk);
+    #1;
+    small_inc = {7'd100, 7'd1};
+  end
+  @(posedge clk);
+  #1;
+  small_inc = '0;
+  #1;
+  if (small_count[1] != 8'hFF) fail_check($sformatf("saturation: %0d", small_count[1]));
+  if (small_count[0] != 8'd3) fail_check("narrow counter 0");
+  small_clear = 2'b10;
+  small_inc   = {7'd7, 7'd0};
+  @(posedge clk);
+  #1;
+  small_clear = '0;
+  small_inc   = '0;
+  if (small_count[1] != 8'd7) fail_check("narrow counter clear with event");
+  end_test("regs_counters");
+endtask
+
+// Interrupts: sticky, W1C, enable mask, a set wins over a clear
+task automatic test_interrupts();
+  start_test();
+  cnt_ev.time_step = 1'b1;
+  @(posedge clk);
+  #1;
+  cnt_ev.time_step = 1'b0;
+  expect_read(IRQ_STATUS, 32'h4, "TIME_STEP");
+  if (irq) fail_check("irq while masked");
+  write_reg(IRQ_ENABLE, 32'h4);
+  #1;
+  if (!irq) fail_check("irq with TIME_STEP enabled");
+  write_reg(IRQ_STATUS, 32'h3);
+  expect_read(IRQ_STATUS, 32'h4, "W1C of other bits");
+  // Clear and a new step in the same cycle
+  psel    = 1'b1;
+  pwrite  = 1'b1;
+  paddr   = IRQ_STATUS;
+  pwdata  = 32'h4;
+  pstrb   = 4'hF;
+  @(posedge clk);
+  #1;
+  penable          = 1'b1;
+  cnt_ev.time_step = 1'b1;
+  @(posedge clk);
+  #1;
+  psel             = 1'b0;
+  penable          = 1'b0;
+  cnt_ev.time_step = 1'b0;
+  expect_read(IRQ_STATUS, 32'h4, "step kept over its clear");
+  write_reg(IRQ_STATUS, 32'h4);
+  expect_read(IRQ_STATUS, 32'h0, "cleared");
+  #1;
+  if (irq) fail_check("irq after clear");
+  end_test("regs_interrupts");
+endtask
+
+// Reset while a commit is being checked, then a new commit
+task automatic test_reset_mid_commit();
+  set_t        s;
+  int unsigned cycles;
+  start_test();
+  s = good_set();
+  s[8'h18] = 1500;
+  write_set(s);
+  write_reg(IRQ_ENABLE, 32'h7);
+  write_reg(CTRL, 32'h3);
+  wait_cycles(20);
+  rst_n = 1'b0;
+  #1;
+  if (pready || irq || enable || cfg_pending_valid) fail_check("outputs in reset");
+  wait_cycles(4);
+  rst_n = 1'b1;
+  expect_read(STATUS, 0, "STATUS after reset");
+  expect_read(SHADOW + 12'h18, 9000, "shadow back to reset");
+  expect_read(ACTIVE + 12'h18, 9000, "active back to reset");
+  write_set(s);
+  write_reg(CTRL, 32'h2);
+  wait_idle(cycles);
+  expect_read(ACTIVE + 12'h18, 1500, "commit after reset");
+  end_test("regs_reset_mid_commit");
+endtask
+
+task automatic run_tests();
+  test_reset_values();
+  test_read_write();
+  test_pslverr();
+  test_commit_stopped();
+  test_commit_pending();
+  test_check_codes();
+  test_check_random();
+  test_counters();
+  test_interrupts();
+  test_reset_mid_commit();
+endtask

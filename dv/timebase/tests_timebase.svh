@@ -1,0 +1,278 @@
+// Test cases of the timebase testbench, included inside tb_timebase.
+
+localparam longint unsigned HIGH_TIME = 64'h4000_0000_0000_0000;  // 2^62 ns
+
+mfh_cfg_t cfg_a;
+mfh_cfg_t cfg_b;
+
+// Run end_time the schedule has covered a stretch of block time
+task automatic run_for_ns(input longint unsigned span);
+  longint unsigned end_time;
+  end_time = block_at[cycle] + span;
+  while (block_at[cycle] < end_time) wait_cycles(1);
+endtask
+
+// Alignment on enable at a time above 2^62 ns
+task automatic test_align_high_time();
+  longint unsigned align_time;
+  longint unsigned q0;
+  int unsigned     i0;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  start_test(HIGH_TIME + 64'd987_654_321, cfg_a);
+  enable_now(align_time);
+  first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
+  run_for_ns(3 * 42000);
+  check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "enable");
+  if (skipped != 0) fail_check($sformatf("%0d symbols counted at enable", skipped));
+  if (!running) fail_check("not running");
+  if (apply_count != 1 || apply_slot != SLOT_NUM_W'(q0)) begin
+    fail_check($sformatf("applied slot %0d (%0d reports), expected %0d", apply_slot,
+                         apply_count, SLOT_NUM_W'(q0)));
+  end
+  if (abandon_count != 0) fail_check("abandon without a step");
+  end_test("timebase_align_high_time");
+endtask
+
+// A run across the symbol-number wrap, also above 2^62 ns
+task automatic test_symbol_wrap();
+  longint unsigned align_time;
+  longint unsigned q;
+  longint unsigned q0;
+  int unsigned     i0;
+  int unsigned     wraps;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  q = HIGH_TIME / 42000;
+  while ((q * 14) % 65536 < 65522) q++;
+  start_test((q - 1) * 42000 + 5000, cfg_a);
+  enable_now(align_time);
+  first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
+  wraps = 0;
+  run_for_ns(3 * 42000);
+  check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "wrap");
+  if (!(first_symbol[EV_START] > last_symbol[EV_START])) begin
+    fail_check($sformatf("run did not cross the wrap, %0d to %0d", first_symbol[EV_START],
+                         last_symbol[EV_START]));
+  end
+  end_test("timebase_symbol_wrap");
+endtask
+
+// A time step: abandon in the cycle before the step cycle, holdoff counted
+task automatic check_step(input longint signed jump, input string name);
+  longint unsigned align_time;
+  longint unsigned q0;
+  int unsigned     i0;
+  int unsigned     step_cycle;
+  longint unsigned step_time;
+  int unsigned     expected_skips;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  start_test(HIGH_TIME + 64'd123_456_789_012, cfg_a);
+  enable_now(align_time);
+  first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
+  run_for_ns(2 * 42000 + 7777);
+
+  step_time = longint'(block_at[cycle]) + jump;
+  jump_time(step_time, step_cycle);
+  wait_cycles(step_cycle - cycle + 2);
+  check_segment(cfg_a, number_of(q0, i0), block_at[step_cycle-1], {name, " before"});
+  if (abandon_count != 1 || abandon_cycle != step_cycle - 1) begin
+    fail_check($sformatf("%0d abandons, last in cycle %0d, step cycle %0d", abandon_count,
+                         abandon_cycle, step_cycle));
+  end
+  if (step_count != 1 || step_seen_cycle != step_cycle) begin
+    fail_check($sformatf("step_o %0d times, in cycle %0d, step cycle %0d", step_count,
+                         step_seen_cycle, step_cycle));
+  end
+  if (block_at[step_cycle] != step_time) fail_check("bench step time");
+
+  for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
+  next_open_known = 1'b0;
+  expected_skips  = opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS);
+  first_open_after(cfg_a, step_time + STEP_HOLDOFF_NS, q0, i0);
+  run_for_ns(2 * 42000);
+  check_segment(cfg_a, number_of(q0, i0), block_at[cycle], {name, " after"});
+  if (skipped != expected_skips) begin
+    fail_check($sformatf("%0d symbols counted in the holdoff, expected %0d", skipped,
+                         expected_skips));
+  end
+  if (expected_skips == 0) fail_check("bench: holdoff holds no symbol");
+  if (abandon_count != 1) fail_check("abandon after the step");
+  end_test(name);
+endtask
+
+// A step while stopped is counted and otherwise ignored
+task automatic test_step_stopped();
+  int unsigned step_cycle;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  start_test(HIGH_TIME, cfg_a);
+  wait_cycles(20);
+  jump_time(HIGH_TIME + 64'd5_000_000, step_cycle);
+  wait_cycles(200);
+  if (step_count != 1 || step_seen_cycle != step_cycle) fail_check("step_o");
+  if (abandon_count != 0) fail_check("abandon while stopped");
+  if (running) fail_check("running without enable");
+  for (int k = 0; k < EVENTS; k++) if (seen[k]) fail_check("event while stopped");
+  if (next_open_valid) fail_check("next open valid while stopped");
+  end_test("timebase_step_stopped");
+endtask
+
+// Clearing ENABLE abandons once and stops every event
+task automatic test_enable_clear();
+  longint unsigned align_time;
+  int unsigned     clear_cycle;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  start_test(HIGH_TIME + 64'd42_000_000, cfg_a);
+  enable_now(align_time);
+  run_for_ns(42000 + 12345);
+  enable      = 1'b0;
+  clear_cycle = cycle;
+  quiet       = 1'b1;
+  wait_cycles(3 * 14 * 1000);
+  if (abandon_count != 1 || abandon_cycle != clear_cycle) begin
+    fail_check($sformatf("%0d abandons, last in cycle %0d, ENABLE cleared in %0d",
+                         abandon_count, abandon_cycle, clear_cycle));
+  end
+  if (running) fail_check("still running");
+  if (next_open_valid) fail_check("next open valid after stop");
+  if (skipped != 0) fail_check("symbols counted on stop");
+  end_test("timebase_enable_clear");
+endtask
+
+// Order rule: symbols of the new set whose W or P lies before the previous one's
+function automatic int unsigned order_skips(mfh_cfg_t old_cfg, longint unsigned old_q,
+                                            int unsigned old_i, mfh_cfg_t new_cfg,
+                                            longint unsigned new_q,
+                                            output int unsigned first_i);
+  longint unsigned prev_open;
+  longint unsigned prev_play;
+  int unsigned     n;
+  prev_open = instant_of(old_cfg, EV_OPEN, old_q, old_i);
+  prev_play = instant_of(old_cfg, EV_PLAYOUT, old_q, old_i);
+  n         = 0;
+  first_i   = 0;
+  for (int unsigned i = 0; i < SYMBOLS_PER_SLOT; i++) begin
+    if (instant_of(new_cfg, EV_OPEN, new_q, i) < prev_open ||
+        instant_of(new_cfg, EV_PLAYOUT, new_q, i) < prev_play) begin
+      n++;
+    end else begin
+      first_i = i;
+      return n;
+    end
+  end
+  return n;
+endfunction
+
+// Commit of a new set at a slot boundary, the slot number checked against q'
+task automatic check_change(input mfh_cfg_t new_cfg, input int unsigned min_skips,
+                            input string name);
+  longint unsigned align_time;
+  longint unsigned boundary_slot;
+  longint unsigned boundary_time;
+  longint unsigned new_q;
+  int unsigned     first_i;
+  int unsigned     expected_skips;
+  int unsigned     applies_before;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  start_test(HIGH_TIME + 64'd777_000_123, cfg_a);
+  cfg_set[1] = new_cfg;
+  enable_now(align_time);
+  run_for_ns(42000 + 20000);
+  applies_before    = apply_count;
+  cfg_pending       = new_cfg;
+  cfg_pending_valid = 1'b1;
+  change_layers     = new_cfg.layers;
+  next_open_known   = 1'b0;
+  run_for_ns(4 * 42000);
+
+  // The old set ends with a whole slot, the new one starts at q'
+  boundary_slot = prev_last_q[EV_START] + 1;
+  boundary_time = boundary_slot * longint'(cfg_a.slot_period_ns);
+  new_q = (boundary_time + longint'(new_cfg.slot_period_ns) - 1) /
+          longint'(new_cfg.slot_period_ns);
+  expected_skips = order_skips(cfg_a, boundary_slot - 1, 13, new_cfg, new_q, first_i);
+  if (prev_last_index[EV_START] != 13) begin
+    fail_check($sformatf("old set ended at index %0d", prev_last_index[EV_START]));
+  end
+  if (cfg_pending_valid) fail_check("set never applied");
+  if (apply_count != applies_before + 1 || apply_slot != SLOT_NUM_W'(new_q)) begin
+    fail_check($sformatf("applied slot %0d, expected %0d", apply_slot, SLOT_NUM_W'(new_q)));
+  end
+  for (int unsigned k = 0; k < EVENTS; k++) begin
+    if (prev_last_symbol[k] != number_of(boundary_slot - 1, 13)) begin
+      fail_check($sformatf("last old %s symbol %0d", EV_NAME[k], prev_last_symbol[k]));
+    end
+  end
+  check_segment(new_cfg, number_of(new_q, first_i), block_at[cycle], name);
+  if (!change_open_seen) fail_check("no window of the new set");
+  if (skipped != expected_skips || expected_skips < min_skips) begin
+    fail_check($sformatf("%0d symbols skipped, expected %0d", skipped, expected_skips));
+  end
+  end_test(name);
+endtask
+
+// 30 kHz normal cyclic prefix at its register reset values
+task automatic test_normal_cp();
+  longint unsigned align_time;
+  longint unsigned q0;
+  int unsigned     i0;
+  int unsigned     offsets[14] = '{0, 36198, 71875, 107552, 143229, 178906, 214583, 250260,
+                                   285937, 321614, 357291, 392968, 428645, 464322};
+  cfg_a = make_cfg(500000, 1, 16, 15000);
+  for (int i = 0; i < SYMBOLS_PER_SLOT; i++) cfg_a.sym_offset_ns[i] = offsets[i];
+  cfg_a.rx_early_ns = 60000;
+  cfg_a.rx_late_ns  = 2000;
+  start_test(HIGH_TIME + 64'd3_999_000_000, cfg_a);
+  enable_now(align_time);
+  first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
+  run_for_ns(600000);
+  check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "normal cp");
+  end_test("timebase_normal_cp");
+endtask
+
+// Reset in the middle of a run, then a new enable
+task automatic test_reset_mid_run();
+  longint unsigned align_time;
+  longint unsigned q0;
+  int unsigned     i0;
+  cfg_a = make_cfg(42000, 3000, 4, 1500);
+  start_test(HIGH_TIME + 64'd55_555_555, cfg_a);
+  enable_now(align_time);
+  run_for_ns(42000 + 1000);
+  rst_n = 1'b0;
+  #1;
+  if (running || ev_abandon || next_open_valid || cfg_apply) fail_check("outputs in reset");
+  for (int k = 0; k < EVENTS; k++) if (ev[k].valid) fail_check("event in reset");
+  wait_cycles(5);
+  enable = 1'b0;
+  rst_n  = 1'b1;
+  clear_tracking();
+  quiet = 1'b1;
+  wait_cycles(100);
+  if (running || next_open_valid) fail_check("schedule survived the reset");
+  quiet = 1'b0;
+  enable_now(align_time);
+  first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
+  run_for_ns(42000);
+  check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "after reset");
+  end_test("timebase_reset_mid_run");
+endtask
+
+task automatic run_tests();
+  mfh_cfg_t changed;
+  test_align_high_time();
+  test_symbol_wrap();
+  check_step(64'sd1_234_567, "timebase_step_forward");
+  check_step(-64'sd777_777, "timebase_step_back");
+  test_step_stopped();
+  test_enable_clear();
+  test_normal_cp();
+  test_reset_mid_run();
+
+  changed = make_cfg(45000, 3000, 8, 1500);
+  check_change(changed, 0, "timebase_period_change");
+  changed = make_cfg(39000, 2500, 8, 1500);
+  check_change(changed, 0, "timebase_period_shorter");
+  changed = make_cfg(42000, 3000, 8, 1000);
+  check_change(changed, 0, "timebase_same_period_change");
+  changed = make_cfg(42000, 3000, 8, 8500);
+  check_change(changed, 2, "timebase_order_rule");
+endtask

@@ -1,0 +1,307 @@
+// Block time, symbol schedule and exact-cycle instants.
+module mfh_timebase
+  import mfh_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic        [    TIME_W-1:0] time_ns_i,
+    input  logic                         time_step_i,
+    input  logic                         enable_i,
+    input  mfh_cfg_t                     cfg_active_i,
+    input  logic                         cfg_pending_valid_i,
+    input  mfh_cfg_t                     cfg_pending_i,
+    output logic                         cfg_apply_o,
+    output logic        [SLOT_NUM_W-1:0] cfg_apply_slot_o,
+    output logic                         running_o,
+    output logic        [    TIME_W-1:0] block_time_o,
+    output mfh_sym_ev_t                  ev_dl_open_o,
+    output mfh_sym_ev_t                  ev_dl_close_o,
+    output mfh_sym_ev_t                  ev_prefetch_o,
+    output mfh_sym_ev_t                  ev_playout_o,
+    output mfh_sym_ev_t                  ev_sym_start_o,
+    output logic                         ev_abandon_o,
+    output logic                         step_o,
+    output logic        [           2:0] abandoned_o,
+    output logic        [     SYM_W-1:0] next_open_symbol_o,
+    output logic                         next_open_valid_o
+);
+
+  `include "mfh_assert.svh"
+
+  localparam int unsigned DEPTH = 8;  // schedule ring entries
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // Trackers, in the order of the instants of one symbol
+  localparam int unsigned OPEN = 0;
+  localparam int unsigned CLOSE = 1;
+  localparam int unsigned PREFETCH = 2;
+  localparam int unsigned PLAYOUT = 3;
+  localparam int unsigned START = 4;
+  localparam int unsigned TRACKERS = 5;
+
+  // Delay-line taps. A value of time_ns_i in cycle t is in stage 0 in cycle
+  // t + 1, so stage TIME_LATENCY - 1 - a holds the block time of a cycles on.
+  localparam int unsigned STAGES = TIME_LATENCY;
+  localparam int unsigned NOW = TIME_LATENCY - 1;
+  localparam int unsigned AHEAD_1 = NOW - 1;
+  localparam int unsigned AHEAD_2 = NOW - 2;
+  localparam int unsigned AHEAD_3 = NOW - 3;
+
+  // BLOCK TIME
+  logic [STAGES-1:0][TIME_W-1:0] time_q;
+  logic [STAGES-1:0]             step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+      step_q <= '0;
+    end else begin
+      time_q <= {time_q[STAGES-2:0], time_ns_i};
+      step_q <= {step_q[STAGES-2:0], time_step_i};
+    end
+  end
+
+  assign block_time_o = time_q[NOW];
+  assign step_o       = step_q[NOW];
+
+  // SCHEDULE CONTROL
+  // Decisions made in cycle y produce events seen in y + 1 for instants in
+  // y + 2. A step in y + 2 is handled in y, so the abandon is seen in the
+  // cycle before the step cycle and T_a is the step cycle's block time.
+  // A cleared ENABLE is abandoned in the cycle it is seen, and the events
+  // already announced for the next cycle are withdrawn.
+  logic running_q;
+  logic ev_abandon_q;
+  logic enable_seen;
+  logic stop;
+  logic step_restart;
+  logic flush;
+  logic hold;
+
+  assign enable_seen  = enable_i & ~running_q;
+  assign stop         = running_q & ~enable_i;
+  assign step_restart = running_q & enable_i & step_q[AHEAD_2];
+  assign flush        = stop | step_restart;
+  assign hold         = ~running_q | ~enable_i | step_q[AHEAD_2] | step_q[AHEAD_1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q    <= 1'b0;
+      ev_abandon_q <= 1'b0;
+    end else begin
+      ev_abandon_q <= step_restart;
+      if (enable_seen) begin
+        running_q <= 1'b1;
+      end else if (stop) begin
+        running_q <= 1'b0;
+      end
+    end
+  end
+
+  assign running_o    = running_q;
+  assign ev_abandon_o = ev_abandon_q | stop;
+
+  // GENERATOR
+  logic                                    gen_start;
+  logic         [  TIME_W-1:0]             gen_start_time;
+  logic                                    gen_wr;
+  logic         [   SYM_W-1:0]             gen_symbol;
+  mfh_sym_cfg_t                            gen_cfg;
+  logic         [TRACKERS-1:0][TIME_W-1:0] gen_instant;
+  logic                                    gen_skip;
+  logic                                    ring_full;
+
+  assign gen_start      = enable_seen | step_restart;
+  assign gen_start_time = step_restart ? time_q[AHEAD_2] : time_q[NOW];
+
+  mfh_tb_gen u_gen (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (gen_start),
+      .start_time_i       (gen_start_time),
+      .start_step_i       (step_restart),
+      .stop_i             (stop),
+      .full_i             (ring_full),
+      .cfg_active_i       (cfg_active_i),
+      .cfg_pending_valid_i(cfg_pending_valid_i),
+      .pending_period_i   (cfg_pending_i.slot_period_ns),
+      .wr_o               (gen_wr),
+      .wr_symbol_o        (gen_symbol),
+      .wr_cfg_o           (gen_cfg),
+      .wr_open_o          (gen_instant[OPEN]),
+      .wr_close_o         (gen_instant[CLOSE]),
+      .wr_prefetch_o      (gen_instant[PREFETCH]),
+      .wr_playout_o       (gen_instant[PLAYOUT]),
+      .wr_start_o         (gen_instant[START]),
+      .apply_o            (cfg_apply_o),
+      .apply_slot_o       (cfg_apply_slot_o),
+      .skip_o             (gen_skip)
+  );
+
+  assign abandoned_o = {2'b00, gen_skip};
+
+  // Only the period of a waiting set is read here, the rest arrives through the active set
+  logic unused_pending;
+  assign unused_pending = ^{cfg_pending_i.layers, cfg_pending_i.prbs,
+                            cfg_pending_i.sym_offset_ns, cfg_pending_i.playout_advance_ns,
+                            cfg_pending_i.rx_early_ns, cfg_pending_i.rx_late_ns,
+                            cfg_pending_i.prefetch_lead_ns, cfg_pending_i.mtu,
+                            cfg_pending_i.ethertype, cfg_pending_i.dst_mac,
+                            cfg_pending_i.src_mac, cfg_pending_i.ul_tx_open_ns,
+                            cfg_pending_i.ul_deadline_ns, cfg_pending_i.pacer_rate,
+                            cfg_pending_i.pacer_overhead};
+
+  // SCHEDULE RING
+  logic         [     PTR_W:0]                        wr_ptr_q;
+  logic         [   DEPTH-1:0][SYM_W-1:0]             ring_symbol_q;
+  mfh_sym_cfg_t [   DEPTH-1:0]                        ring_cfg_q;
+  logic         [TRACKERS-1:0][DEPTH-1:0][TIME_W-1:0] ring_instant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q       <= '0;
+      ring_symbol_q  <= '0;
+      ring_cfg_q     <= '0;
+      ring_instant_q <= '0;
+    end else if (flush) begin
+      wr_ptr_q <= '0;
+    end else if (gen_wr) begin
+      wr_ptr_q                           <= wr_ptr_q + 1'b1;
+      ring_symbol_q[wr_ptr_q[PTR_W-1:0]] <= gen_symbol;
+      ring_cfg_q[wr_ptr_q[PTR_W-1:0]]    <= gen_cfg;
+      for (int t = 0; t < TRACKERS; t++) begin
+        ring_instant_q[t][wr_ptr_q[PTR_W-1:0]] <= gen_instant[t];
+      end
+    end
+  end
+
+  // TRACKERS
+  logic [TRACKERS-1:0]          fire;
+  logic [TRACKERS-1:0][PTR_W:0] rd_ptr;
+  logic [TRACKERS-1:0][PTR_W:0] count;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_track
+    mfh_tb_track #(
+        .DEPTH(DEPTH)
+    ) u_track (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (flush),
+        .hold_i      (hold),
+        .wr_ptr_i    (wr_ptr_q),
+        .instant_i   (ring_instant_q[t]),
+        .time_ahead_i(time_q[AHEAD_3]),
+        .fire_o      (fire[t]),
+        .rd_ptr_o    (rd_ptr[t]),
+        .count_o     (count[t])
+    );
+  end
+
+  // The write in flight counts as used, because the generator checks for
+  // room several cycles before it writes.
+  always_comb begin
+    ring_full = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (count[t] + (PTR_W + 1)'(gen_wr) >= (PTR_W + 1)'(DEPTH)) begin
+        ring_full = 1'b1;
+      end
+    end
+  end
+
+  // EVENTS
+  mfh_sym_ev_t [TRACKERS-1:0] ev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        ev_q[t] <= '0;
+        if (fire[t]) begin
+          ev_q[t].valid  <= 1'b1;
+          ev_q[t].symbol <= ring_symbol_q[rd_ptr[t][PTR_W-1:0]];
+          ev_q[t].cfg    <= ring_cfg_q[rd_ptr[t][PTR_W-1:0]];
+        end
+      end
+    end
+  end
+
+  mfh_sym_ev_t [TRACKERS-1:0] ev_out;
+  logic        [TRACKERS-1:0] ev_out_valid;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      ev_out[t]       = ev_q[t];
+      ev_out[t].valid = ev_q[t].valid & ~stop;
+      ev_out_valid[t] = ev_out[t].valid;
+    end
+  end
+
+  assign ev_dl_open_o   = ev_out[OPEN];
+  assign ev_dl_close_o  = ev_out[CLOSE];
+  assign ev_prefetch_o  = ev_out[PREFETCH];
+  assign ev_playout_o   = ev_out[PLAYOUT];
+  assign ev_sym_start_o = ev_out[START];
+
+  // NEXT WINDOW TO OPEN
+  // The open tracker has already moved past a symbol whose event is being
+  // seen, so this register changes in the cycle of W(n) itself.
+  logic [SYM_W-1:0] next_open_symbol_q;
+  logic             next_open_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_open_symbol_q <= '0;
+      next_open_valid_q  <= 1'b0;
+    end else begin
+      next_open_valid_q  <= running_q & ~flush & (count[OPEN] != '0);
+      next_open_symbol_q <= ring_symbol_q[rd_ptr[OPEN][PTR_W-1:0]];
+    end
+  end
+
+  assign next_open_symbol_o = next_open_symbol_q;
+  assign next_open_valid_o  = next_open_valid_q;
+
+  // ASSERTIONS
+  // An event fires in the cycle before its instant is first reached
+  logic [TRACKERS-1:0] fired_late;
+  logic [TRACKERS-1:0] fired_early;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      fired_late[t]  = fire[t] && time_q[AHEAD_1] >= ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+      fired_early[t] = fire[t] && time_q[AHEAD_2] < ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+    end
+  end
+
+  `MFH_ASSERT(a_event_not_early, fired_early == '0, clk_i, rst_ni)
+  `MFH_ASSERT(a_event_not_late, fired_late == '0, clk_i, rst_ni)
+
+  `MFH_ASSERT(a_abandon_before_step, !ev_abandon_q || step_q[AHEAD_1], clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(a_event_with_abandon, ev_abandon_o && ev_out_valid != '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(a_event_stopped, !running_q && ev_out_valid != '0, clk_i, rst_ni)
+  // The next window to open moves only in the cycle after an open event
+  logic             open_seen_q;
+  logic [SYM_W-1:0] next_open_prev_q;
+  logic             next_open_prev_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_seen_q            <= 1'b0;
+      next_open_prev_q       <= '0;
+      next_open_prev_valid_q <= 1'b0;
+    end else begin
+      open_seen_q            <= ev_out_valid[OPEN];
+      next_open_prev_q       <= next_open_symbol_q;
+      next_open_prev_valid_q <= next_open_valid_q;
+    end
+  end
+
+  `MFH_ASSERT(
+      a_next_open_moves_on_open,
+      !(next_open_valid_q && next_open_prev_valid_q && next_open_symbol_q != next_open_prev_q) || open_seen_q,
+      clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(a_ring_overflow, gen_wr && count[START] >= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(a_apply_stopped, cfg_apply_o && !running_q, clk_i, rst_ni)
+
+endmodule
