@@ -1,0 +1,656 @@
+package mfh_top_tb_env_pkg;
+  import mfh_pkg::*;
+  import mfh_top_tb_cfg_pkg::*;
+  import mfh_top_tb_model_pkg::*;
+  import mfh_top_tb_frame_pkg::*;
+
+  localparam int HIST_MASK = (1 << HIST_BITS) - 1;
+
+  // Test environment: port drivers' state, register access, schedule and tests
+  class tb_env;
+    virtual mfh_top_tb_if vif;
+
+    // MAC source state
+    tb_frame tx_queue[$];
+    tb_frame tx_frame;
+    int tx_beat;
+    bit ax_taken;  // beat of the cycle just ended was accepted
+    int tx_frames_sent;
+
+    // sampler state
+    cyc_rec_t log_q[$];
+    int log_cycle;
+    logic [31:0] apb_rdata_seen;
+    logic apb_err_seen;
+    logic apb_ready_seen;
+    bit model_blocked_reported;
+    bit pre_in_symbol;
+    // BENCH STATE
+    tb_model model;
+    string test_name;
+    int max_cycles;
+    int bench_errors;
+    string bench_messages[$];
+    int rst_low_from;
+    int rst_release;
+    bit checks_on;
+
+    // measured figures
+    int stall_cycles;
+    int playout_gaps;
+    int first_exact_pass;
+    int first_exact_fail;
+    int first_exact_unknown;
+
+    function void bench_error(string text);
+      bench_errors++;
+      if (bench_messages.size() < 30)
+        bench_messages.push_back($sformatf("cycle %0d: %s", vif.cyc, text));
+      if (bench_errors <= 30) $display("BENCH ERROR cycle %0d: %s", vif.cyc, text);
+    endfunction
+
+    function bit in_reset(int c);
+      return c >= rst_low_from && c < rst_release;
+    endfunction
+
+    // TIME SOURCE
+    // Piecewise timeline, 3.125 ns per cycle as a fractional accumulator in
+    // eighths of a ns. A new piece starts with a time step.
+    int seg_from[$];
+    longint unsigned seg_ns[$];
+    int seg_frac[$];
+    bit seg_step[$];
+
+    function void timeline_start(int c, longint unsigned t_ns);
+      seg_from.delete();
+      seg_ns.delete();
+      seg_frac.delete();
+      seg_step.delete();
+      seg_from.push_back(c);
+      seg_ns.push_back(t_ns);
+      seg_frac.push_back(0);
+      seg_step.push_back(0);
+    endfunction
+
+    function void timeline_step(int c, longint unsigned t_ns);
+      seg_from.push_back(c);
+      seg_ns.push_back(t_ns);
+      seg_frac.push_back(0);
+      seg_step.push_back(1);
+    endfunction
+
+    function int seg_of(int c);
+      for (int n = seg_from.size() - 1; n >= 0; n--) if (seg_from[n] <= c) return n;
+      return 0;
+    endfunction
+
+    // vif.time_ns_i held during cycle c
+    function longint unsigned time_in(int c);
+      int n;
+      longint unsigned eighths;
+      n = seg_of(c);
+      eighths = longint'(seg_frac[n]) + 25 * longint'(c - seg_from[n]);
+      return seg_ns[n] + eighths / 8;
+    endfunction
+
+    function longint unsigned block_time(int c);
+      return time_in(c - int'(TIME_LATENCY));
+    endfunction
+
+    // First cycle whose block time is at or past t_ns, on the last piece
+    function int cycle_at(longint unsigned t_ns);
+      int n;
+      longint unsigned need;
+      n = seg_from.size() - 1;
+      if (t_ns <= seg_ns[n]) return seg_from[n] + int'(TIME_LATENCY);
+      need = 8 * (t_ns - seg_ns[n]) - longint'(seg_frac[n]);
+      return seg_from[n] + int'(TIME_LATENCY) + int'((need + 24) / 25);
+    endfunction
+
+    // Slots of each offset table in which a first beat was checked
+    longint unsigned table_slots[string][longint unsigned];
+    function int table_id(longint unsigned p_ns);
+      tb_cfg cfg;
+      string key;
+      longint unsigned q;
+      for (int e = model.epoch_cfg_q.size() - 1; e >= 0; e--) begin
+        cfg = model.epoch_cfg_q[e];
+        q   = (p_ns + cfg.pa()) / cfg.period();
+        if (q >= model.epoch_slot_q[e]) begin
+          key = offset_table_key(cfg);
+          table_slots[key][q] = 1;
+          return e;
+        end
+      end
+      return -1;
+    endfunction
+
+    function string offset_table_key(tb_cfg cfg);
+      string key;
+      key = $sformatf("%0d", cfg.period());
+      for (int i = 1; i < 14; i++)
+      key = {key, $sformatf("/%0d", cfg.offset(i) - cfg.offset(i - 1))};
+      return key;
+    endfunction
+
+    // APB DRIVER
+    tb_cfg cfg_active;
+    longint unsigned last_applied_slot;
+    bit busy_expected;
+    tb_cfg shadow;
+    logic [31:0] irq_enable_shadow;
+    logic ctrl_enable;
+
+    task apb_access(input bit write, input int unsigned addr, input logic [31:0] wdata,
+                    input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                    output int access_cycle);
+      @(negedge vif.clk);
+      vif.psel_i = 1;
+      vif.penable_i = 0;
+      vif.pwrite_i = write;
+      vif.paddr_i = APB_AW'(addr);
+      vif.pwdata_i = wdata;
+      vif.pstrb_i = write ? strb : 4'h0;
+      vif.pprot_i = 3'b000;
+      @(negedge vif.clk);
+      vif.penable_i = 1;
+      access_cycle  = vif.cyc;
+      @(negedge vif.clk);
+      rdata = apb_rdata_seen;
+      err   = apb_err_seen;
+      if (apb_ready_seen !== 1'b1)
+        bench_error($sformatf("pready_o low in the access phase at 0x%03x", addr));
+      vif.psel_i = 0;
+      vif.penable_i = 0;
+      vif.pwrite_i = 0;
+    endtask
+
+    // Expected PSLVERR of an access, from the register map
+    function bit apb_error_expected(bit write, int unsigned addr, logic [31:0] wdata);
+      int unsigned a;
+      a = addr & 12'hFFC;
+      if (a <= A_MAX_PKT_PRBS) begin
+        if (!write) return 0;
+        if (a == A_CTRL) return busy_expected && wdata[1];
+        return !(a == A_IRQ_STATUS || a == A_IRQ_ENABLE);
+      end
+      if (a >= A_SHADOW && a < A_SHADOW + 4 * CFG_WORDS) begin
+        if (cfg_word(a - A_SHADOW) < 0) return 1;
+        return write && busy_expected;
+      end
+      if (a >= A_ACTIVE && a < A_ACTIVE + 4 * CFG_WORDS) begin
+        if (cfg_word(a - A_ACTIVE) < 0) return 1;
+        return write;
+      end
+      if (a >= A_COUNTER && a < A_COUNTER + 4 * NUM_COUNTERS) return 0;
+      return 1;
+    endfunction
+
+    task reg_write(input int unsigned addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
+                   output int access_cycle);
+      logic [31:0] rdata;
+      logic err;
+      bit exp_err;
+      int unsigned a;
+      a = addr & 12'hFFC;
+      exp_err = apb_error_expected(1, addr, data);
+      apb_access(1, addr, data, strb, rdata, err, access_cycle);
+      if (err !== exp_err)
+        bench_error($sformatf(
+                    "write 0x%03x = 0x%08x: PSLVERR %0b, expected %0b", addr, data, err, exp_err));
+      if (exp_err) return;
+      if (a >= A_SHADOW && a < A_SHADOW + 4 * CFG_WORDS) begin
+        int w;
+        logic [31:0] merged;
+        w = cfg_word(a - A_SHADOW);
+        merged = shadow.w[w];
+        for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+        shadow.w[w] = merged & cfg_mask(w);
+      end
+      if (a == A_IRQ_ENABLE) begin
+        for (int b = 0; b < 4; b++) if (strb[b]) irq_enable_shadow[8*b+:8] = data[8*b+:8];
+      end
+      if (a >= A_COUNTER && a < A_COUNTER + 4 * NUM_COUNTERS) begin
+        tb_ev ev = new();
+        ev.cycle = access_cycle;
+        ev.kind  = EV_CNT_CLEAR;
+        ev.index = (a - A_COUNTER) / 4;
+        model.events.push_back(ev);
+      end
+    endtask
+
+    task wr(input int unsigned addr, input logic [31:0] data);
+      int c;
+      reg_write(addr, data, 4'hF, c);
+    endtask
+
+    task reg_read(input int unsigned addr, output logic [31:0] data);
+      logic err;
+      bit exp_err;
+      int c;
+      int unsigned a;
+      a = addr & 12'hFFC;
+      exp_err = apb_error_expected(0, addr, 0);
+      apb_access(0, addr, 0, 4'h0, data, err, c);
+      if (err !== exp_err)
+        bench_error($sformatf("read 0x%03x: PSLVERR %0b, expected %0b", addr, err, exp_err));
+      if (exp_err && data !== 0)
+        bench_error($sformatf("read 0x%03x with PSLVERR returned 0x%08x, expected 0", addr, data));
+      if (a >= A_COUNTER && a < A_COUNTER + 4 * NUM_COUNTERS) begin
+        tb_ev ev = new();
+        ev.cycle = c;
+        ev.kind  = EV_CNT_READ;
+        ev.index = (a - A_COUNTER) / 4;
+        ev.value = data;
+        model.events.push_back(ev);
+      end
+      if (a >= A_SHADOW && a < A_SHADOW + 4 * CFG_WORDS && !exp_err) begin
+        int w = cfg_word(a - A_SHADOW);
+        if ((data & cfg_mask(w)) !== shadow.w[w])
+          bench_error($sformatf(
+                      "shadow 0x%03x reads 0x%08x, expected 0x%08x", addr, data, shadow.w[w]));
+      end
+      if (a == A_ID && data !== ID_VALUE) bench_error($sformatf("ID reads 0x%08x", data));
+    endtask
+
+    // Counters read through APB and checked by the model
+    task read_counters();
+      logic [31:0] v;
+      for (int c = 0; c < int'(NUM_COUNTERS); c++) reg_read(A_COUNTER + 4 * c, v);
+    endtask
+
+    // Reads one counter and checks it against the test's own expectation too
+    task expect_counter(input int unsigned idx, input int unsigned value);
+      logic [31:0] v;
+      reg_read(A_COUNTER + 4 * idx, v);
+      if (v !== value)
+        bench_error($sformatf(
+                    "counter %s reads %0d, the test expects %0d", counter_name(idx), v, value));
+    endtask
+
+    task clear_counters();
+      for (int c = 0; c < int'(NUM_COUNTERS); c++) wr(A_COUNTER + 4 * c, 0);
+    endtask
+
+    // CONFIGURATION
+    // Writes every shadow word that differs from the bench copy
+    task write_shadows(tb_cfg cfg);
+      for (int w = 0; w < int'(CFG_WORDS); w++) begin
+        if (cfg_word(4 * w) < 0) continue;
+        if (shadow.w[w] !== (cfg.w[w] & cfg_mask(w))) wr(A_SHADOW + 4 * w, cfg.w[w]);
+      end
+    endtask
+
+    // Commit and wait until the set is active or refused, returns the check code
+    task commit(input tb_cfg cfg, output int code, output longint unsigned applied_slot);
+      logic [31:0] st, irq, v;
+      int c, polls;
+      bit running_now;
+      write_shadows(cfg);
+      running_now = ctrl_enable;
+      wr(A_IRQ_STATUS, IRQ_APPLIED | IRQ_REFUSED);
+      if (running_now) model.commit_pending = 1;
+      reg_write(A_CTRL, {30'b0, 1'b1, ctrl_enable}, 4'hF, c);
+      busy_expected = 1;
+      polls = 0;
+      do begin
+        reg_read(A_STATUS, st);
+        polls++;
+      end while (st[1] && polls < 100000);
+      busy_expected = 0;
+      reg_read(A_IRQ_STATUS, irq);
+      reg_read(A_APPLIED_SLOT, v);
+      applied_slot = v;
+      code = 0;
+      if (irq[1]) begin
+        reg_read(A_CHECK_CODE, v);
+        code = int'(v);
+      end
+      if (irq[0] == irq[1]) bench_error($sformatf("commit ended with IRQ_STATUS 0x%0x", irq));
+      if (code != cfg.check_code())
+        bench_error($sformatf("commit: check code %0d, expected %0d", code, cfg.check_code()));
+      if (irq[0]) begin
+        tb_cfg applied_cfg;
+        applied_cfg = shadow.copy();
+        if (running_now) begin
+          model.apply_slot_q.push_back(applied_slot);
+          model.apply_cfg_q.push_back(applied_cfg);
+          model.epoch_slot_q.push_back(applied_slot);
+          model.epoch_cfg_q.push_back(applied_cfg);
+        end else begin
+          tb_ev ev = new();
+          ev.cycle = vif.cyc;
+          ev.kind  = EV_ACTIVE;
+          ev.cfg   = applied_cfg;
+          model.events.push_back(ev);
+        end
+        cfg_active = applied_cfg;
+        reg_read(A_MAX_PKT_PRBS, v);
+        if (v !== applied_cfg.max_pkt_prbs())
+          bench_error($sformatf(
+                      "MAX_PKT_PRBS reads %0d, expected %0d", v, applied_cfg.max_pkt_prbs()));
+      end
+      model.commit_pending = 0;
+    endtask
+
+    task commit_ok(tb_cfg cfg);
+      int code;
+      longint unsigned slot;
+      commit(cfg, code, slot);
+      if (code != 0) bench_error($sformatf("configuration refused with code %0d", code));
+      last_applied_slot = slot;
+    endtask
+
+    // SCHEDULE HELPERS
+    longint unsigned enable_q;
+    int unsigned enable_i;
+
+    // Enables the schedule where the first symbol does not depend on the exact
+    // cycle the timebase sees the write
+    task enable_schedule();
+      int c;
+      longint unsigned q_lo, q_hi;
+      int unsigned i_lo, i_hi;
+      forever begin
+        @(negedge vif.clk);
+        model.first_at_or_after(block_time(vif.cyc + 2) + HOLDOFF_NS, cfg_active, q_lo, i_lo);
+        model.first_at_or_after(block_time(vif.cyc + 12) + HOLDOFF_NS, cfg_active, q_hi, i_hi);
+        if (q_lo == q_hi && i_lo == i_hi) break;
+      end
+      model.epoch_slot_q.delete();
+      model.epoch_cfg_q.delete();
+      model.epoch_slot_q.push_back(0);
+      model.epoch_cfg_q.push_back(cfg_active);
+      reg_write(A_CTRL, CTRL_ENABLE, 4'hF, c);
+      ctrl_enable = 1;
+      begin
+        tb_ev ev = new();
+        ev.cycle = c;
+        ev.kind  = EV_ENABLE;
+        model.events.push_back(ev);
+      end
+      model.first_at_or_after(block_time(c + 1) + HOLDOFF_NS, cfg_active, enable_q, enable_i);
+      // after alignment APPLIED_SLOT names the first slot scheduled
+      wait_cycles(150);
+      begin
+        logic [31:0] v;
+        reg_read(A_APPLIED_SLOT, v);
+        if (v !== 32'(enable_q))
+          bench_error($sformatf("APPLIED_SLOT %0d after enable, expected %0d", v, 32'(enable_q)));
+      end
+    endtask
+
+    task disable_schedule();
+      int c;
+      reg_write(A_CTRL, 0, 4'hF, c);
+      ctrl_enable = 0;
+      begin
+        tb_ev ev = new();
+        ev.cycle = c + 1;
+        ev.kind  = EV_DISABLE;
+        model.events.push_back(ev);
+      end
+    endtask
+
+    function tb_sym sym(longint unsigned q, int unsigned i, tb_cfg cfg = null);
+      tb_sym s;
+      s = new(q, i, cfg == null ? cfg_active : cfg);
+      return s;
+    endfunction
+
+    function tb_sym sym_after(tb_sym s, tb_cfg cfg = null);
+      if (s.i == 13) return sym(s.q + 1, 0, cfg);
+      return sym(s.q, s.i + 1, cfg);
+    endfunction
+
+    task wait_cycle(int c);
+      while (vif.cyc < c) @(negedge vif.clk);
+    endtask
+
+    task wait_cycles(int n);
+      repeat (n) @(negedge vif.clk);
+    endtask
+
+    task wait_tx_idle();
+      while (tx_queue.size() > 0 || tx_frame != null) @(negedge vif.clk);
+    endtask
+
+    // TRAFFIC
+    int unsigned seq_next[3][16];
+
+    function void seq_reset();
+      foreach (seq_next[m, s]) seq_next[m][s] = 0;
+    endfunction
+
+    function int unsigned next_seq(int unsigned msg, int unsigned stream);
+      int unsigned v;
+      v = seq_next[msg-1][stream];
+      seq_next[msg-1][stream] = (v + 1) & 16'hFFFF;
+      return v;
+    endfunction
+
+    task send(tb_frame f, int start_cycle = 0, bit exact = 0, int gap_pct = 0);
+      f.start_cycle = start_cycle;
+      f.exact = exact;
+      f.gap_pct = gap_pct;
+      tx_queue.push_back(f);
+    endtask
+
+    // Descriptor and packets of one section, packets of at most max_prbs
+    task send_section(int unsigned stream, tb_sym s, int unsigned section, int unsigned start,
+                      int unsigned count, int unsigned max_prbs, int start_cycle = 0,
+                      int gap_pct = 0, bit with_data = 1);
+      int unsigned p;
+      send(cplane(2, stream, s.label, section, start, count, next_seq(2, stream)), start_cycle, 0,
+           gap_pct);
+      if (!with_data) return;
+      p = start;
+      while (p < start + count) begin
+        int unsigned n = (start + count - p > max_prbs) ? max_prbs : start + count - p;
+        send(uplane(stream, s.label, section, p, n, next_seq(1, stream)), start_cycle, 0, gap_pct);
+        p += n;
+      end
+    endtask
+
+    // Every layer of the symbol's snapshot, whole carrier, from its window open
+    task send_symbol(tb_sym s, int gap_pct = 0, int unsigned layer_mask = 16'hFFFF);
+      int c;
+      c = cycle_at(s.w_ns) + 1;
+      for (int l = 0; l < int'(s.cfg.layers()); l++)
+        if (layer_mask[l]) send_section(l, s, l, 0, s.cfg.prbs(), s.cfg.max_pkt_prbs(), c, gap_pct);
+    endtask
+
+    // Instants of the symbols around a cycle, to keep register writes off them
+    function bit instants_near(int c0, int c1);
+      tb_cfg cfg;
+      longint unsigned q_est, t;
+      cfg = cfg_active;
+      t = block_time(c0);
+      q_est = (t + cfg.pa() + cfg.rx_early()) / cfg.period();
+      for (longint unsigned q = (q_est > 1 ? q_est - 1 : 0); q <= q_est + 2; q++) begin
+        for (int i = 0; i < 14; i++) begin
+          tb_sym s;
+          int cw, cc, cf, cp, ce;
+          s  = sym(q, i);
+          cw = cycle_at(s.w_ns);
+          cc = cycle_at(s.c_ns);
+          cf = cycle_at(s.f_ns);
+          cp = cycle_at(s.p_ns);
+          ce = cp + int'(cfg.k_res());
+          if ((cw >= c0 && cw <= c1) || (cc >= c0 && cc <= c1) || (cf >= c0 && cf <= c1) ||
+              (cp <= c1 && ce >= c0))
+            return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    task wait_quiet(int span = 24);
+      while (instants_near(vif.cyc, vif.cyc + span)) @(negedge vif.clk);
+    endtask
+
+    // RESET
+    task apply_reset(int cycles = 4);
+      @(negedge vif.clk);
+      vif.rst_ni   = 0;
+      rst_low_from = vif.cyc;
+      rst_release  = 32'h7FFF_FFFF;
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_ni = 1;
+      rst_release = vif.cyc + 2;
+      shadow = new();
+      cfg_active = new();
+      busy_expected = 0;
+      irq_enable_shadow = 0;
+      ctrl_enable = 0;
+      model.commit_pending = 0;
+      model.apply_slot_q.delete();
+      model.apply_cfg_q.delete();
+      seq_reset();
+    endtask
+
+    task wait_ready();
+      logic [31:0] st;
+      wait_cycle(rst_release + CLEAR_CYCLES + 40);
+      reg_read(A_STATUS, st);
+      if (!st[2])
+        bench_error($sformatf("STATUS.READY low %0d cycles after reset", vif.cyc - rst_release));
+    endtask
+
+    // Standard small configuration: 8 PRBs, 4 layers, 4,800 ns symbols
+    function tb_cfg small_cfg(int unsigned prbs = 8, int unsigned layers = 4);
+      tb_cfg c;
+      c = new();
+      c.set_carrier(prbs, layers);
+      c.set_even(4800);
+      c.w[W_PLAYOUT_ADVANCE] = 2000;
+      c.w[W_RX_EARLY] = 3000;
+      c.w[W_RX_LATE] = 700;
+      c.w[W_PREFETCH_LEAD] = 100;
+      c.w[W_PACER_RATE] = 4000;
+      for (int s = 0; s < 16; s++) c.w[W_UL_DEADLINE+s] = 10000;
+      return c;
+    endfunction
+
+    // Whole carrier: 275 PRBs, 12,000 ns symbols, a window wide enough for 16 layers
+    function tb_cfg full_cfg(int unsigned layers = 16);
+      tb_cfg c;
+      c = small_cfg(275, layers);
+      c.set_even(12000);
+      c.w[W_RX_EARLY] = 15000;
+      return c;
+    endfunction
+
+    // Offsets with unequal symbol lengths
+    function void unequal_offsets(tb_cfg c);
+      int unsigned len[14] = '{
+          5000,
+          4700,
+          4900,
+          4700,
+          4900,
+          4700,
+          4900,
+          5000,
+          4700,
+          4900,
+          4700,
+          4900,
+          4700,
+          4900
+      };
+      longint unsigned t;
+      t = 0;
+      for (int i = 0; i < 14; i++) begin
+        c.w[W_SYM_OFFSET+i] = 32'(t);
+        t += len[i];
+      end
+      c.w[W_SLOT_PERIOD] = 32'(t);
+    endfunction
+
+    // Rules a changeover test means to trigger: order, slot, play-out
+    bit [2:0] expect_rules;
+
+    // RESULT
+    task finish_test();
+      int errors;
+      wait_tx_idle();
+      wait_cycles(200);
+      checks_on = 0;
+      while (log_q.size() > 0) begin
+        if (!model.process(log_cycle, log_q[0])) begin
+          bench_error("model left waiting for an unresolved commit");
+          break;
+        end
+        void'(log_q.pop_front());
+        log_cycle++;
+      end
+      model.flush();
+      $display(
+          "INFO %s cycles %0d, frames %0d, outcomes accept_u %0d accept_c %0d malformed %0d early %0d late %0d dup %0d oos %0d unmatched %0d conflict %0d",
+          test_name, vif.cyc, tx_frames_sent, model.stat_frames[0], model.stat_frames[1],
+          model.stat_frames[2], model.stat_frames[3], model.stat_frames[4], model.stat_frames[5],
+          model.stat_frames[6], model.stat_frames[7], model.stat_frames[8]);
+      $display(
+          "INFO %s played %0d symbols, aborted %0d, beats compared %0d, first beats on their instant %0d (missed %0d, unknown %0d)",
+          test_name, model.stat_played, model.stat_aborted, model.stat_beats, first_exact_pass,
+          first_exact_fail, first_exact_unknown);
+      $display(
+          "INFO %s symbols dropped: order rule %0d, slot rule %0d, play-out rule %0d, hold-off %0d",
+          test_name, model.stat_order_skips, model.stat_no_slot, model.stat_guard,
+          model.stat_holdoff);
+      foreach (table_slots[key])
+        $display(
+            "INFO %s offset table %s: first beats checked in %0d slots",
+            test_name,
+            key,
+            table_slots[key].num()
+        );
+      $display("INFO %s stall cycles %0d, play-out gaps %0d, counter reads %0d (racy %0d)",
+               test_name, stall_cycles, playout_gaps, model.stat_counter_reads,
+               model.stat_racy_reads);
+      if (playout_gaps != 0) bench_error($sformatf("%0d play-out gap cycles", playout_gaps));
+      if (expect_rules[2] && model.stat_order_skips == 0)
+        bench_error("no symbol dropped by the order rule");
+      if (expect_rules[1] && model.stat_no_slot == 0)
+        bench_error("no symbol dropped by the slot rule");
+      if (expect_rules[0] && model.stat_guard == 0)
+        bench_error("no symbol dropped by the play-out rule");
+      errors = bench_errors + model.errors + model.ambiguous;
+      if (errors == 0) $display("PASS %s", test_name);
+      else begin
+        string first;
+        first = (bench_messages.size() > 0) ? bench_messages[0] : (model.messages.size() > 0 ? model.messages[0] : "");
+        $display("FAIL %s %0d errors, first: %s", test_name, errors, first);
+      end
+      $finish;
+    endtask
+
+
+    function void init();
+      model = new();
+      shadow = new();
+      cfg_active = new();
+      timeline_start(0, 64'd1_000_000_000);
+      vif.rst_ni = 0;
+      rst_low_from = 0;
+      rst_release = NEVER;
+      vif.psel_i = 0;
+      vif.penable_i = 0;
+      vif.pwrite_i = 0;
+      vif.paddr_i = '0;
+      vif.pwdata_i = '0;
+      vif.pstrb_i = '0;
+      vif.pprot_i = '0;
+      vif.s_axis_tvalid_i = 0;
+      vif.s_axis_tdata_i = '0;
+      vif.s_axis_tkeep_i = '0;
+      vif.s_axis_tlast_i = 0;
+      max_cycles = 400000;
+      checks_on = 1;
+    endfunction
+
+    `include "mfh_top_tb_tests.svh"
+  endclass
+
+endpackage

@@ -1,0 +1,870 @@
+package mfh_top_tb_model_pkg;
+  import mfh_pkg::*;
+  import mfh_top_tb_cfg_pkg::*;
+
+  localparam longint unsigned HOLDOFF_NS = 11000;
+  localparam int CLEAR_CYCLES = 3312;
+  localparam int CLEAR_SLACK = 16;  // a cleared slot is FREE at most this late
+  localparam int WRITE_SLACK = 16;  // the check leaves 16 cycles from a last beat to the prefetch
+  localparam int COUNT_SLACK = 24;  // cycles from an event to its counter
+  localparam int HIST_BITS = 18;
+  localparam int NEVER = 32'h7FFF_FFFF;
+
+  // CYCLE RECORD
+  // One cycle of every port the model looks at
+  typedef struct packed {
+    logic in_reset;
+    logic ax_valid;
+    logic ax_last;
+    logic [KEEP_W-1:0] ax_keep;
+    logic [BEAT_W-1:0] ax_data;
+    logic pre_valid;
+    logic pre_first;
+    logic pre_last;
+    logic pre_abort;
+    logic [SYM_W-1:0] pre_symbol;
+    logic [BEAT_W-1:0] pre_data;
+  } cyc_rec_t;
+
+  // Stored descriptor of one section table entry
+  typedef struct packed {
+    logic valid;
+    logic [7:0] section;
+    logic [15:0] start;
+    logic [15:0] count;
+    logic [15:0] received;
+    logic [15:0] next;
+  } dsc_t;
+
+  // Counter event, counted somewhere in cycles lo to hi
+  typedef struct packed {
+    int   lo;
+    int   hi;
+    int   amount;
+    logic maybe;
+  } cnt_ev_t;
+
+  typedef enum int {
+    EV_ENABLE,
+    EV_DISABLE,
+    EV_ACTIVE,
+    EV_CNT_READ,
+    EV_CNT_CLEAR
+  } ev_kind_e;
+
+  // Bench event for the model, handled when the model reaches its cycle
+  class tb_ev;
+    int cycle;
+    ev_kind_e kind;
+    int unsigned index;
+    logic [31:0] value;
+    tb_cfg cfg;
+  endclass
+
+  // SCHEDULED SYMBOL
+  class tb_sym;
+    longint unsigned q;
+    int unsigned i;
+    int unsigned label;
+    tb_cfg cfg;
+    longint unsigned s_ns, p_ns, w_ns, c_ns, f_ns;
+    bit opened, closed, has_slot, prefetched, started, done, abandoned;
+    int slot;
+    int c_open, c_prefetch, c_play, c_last_write;
+    int beat;
+    dsc_t dl[64];
+    bit ul_valid[64];
+    int unsigned data[int];  // layer * 4096 + k
+
+    function new(longint unsigned q_in, int unsigned i_in, tb_cfg cfg_in);
+      q = q_in;
+      i = i_in;
+      cfg = cfg_in;
+      s_ns = q * cfg.period() + cfg.offset(i);
+      p_ns = s_ns - cfg.pa();
+      w_ns = p_ns - cfg.rx_early();
+      c_ns = p_ns - cfg.rx_late();
+      f_ns = p_ns - cfg.lead();
+      label = int'((14 * q + i) & 16'hFFFF);
+      c_last_write = -(1 << 24);
+      foreach (dl[e]) dl[e] = '0;
+      foreach (ul_valid[e]) ul_valid[e] = 0;
+    endfunction
+  endclass
+
+  // REFERENCE MODEL
+  class tb_model;
+    // bench history, written in bench time
+    longint unsigned time_hist[1<<HIST_BITS];
+    bit step_hist[1<<HIST_BITS];
+    int hist_valid_from;
+
+    // failures
+    int errors;
+    int ambiguous;
+    string messages[$];
+    int beat_errors;
+
+    // configuration
+    tb_cfg active;
+    bit commit_pending;  // bench time, a commit under a running schedule
+    longint unsigned apply_slot_q[$];
+    tb_cfg apply_cfg_q[$];
+    longint unsigned epoch_slot_q[$];  // bench time, for the exact-cycle check
+    tb_cfg epoch_cfg_q[$];
+
+    // schedule
+    bit running;
+    longint unsigned gen_q;
+    int unsigned gen_i;
+    tb_cfg gen_cfg;
+    bit have_last;
+    longint unsigned last_w, last_c, last_f, last_p, last_s;
+    int align_cycle;
+    int last_decided_cycle;
+    tb_sym last_decided_sym;
+    tb_sym syms[$];
+    tb_sym playing;
+    int last_play_end;
+
+    // DL slot ring
+    int free_at[DL_SLOTS];
+    int ring_ptr;
+
+    // sequence state per message class and stream
+    bit seq_seen[3][16];
+    int unsigned seq_expected[3][16];
+
+    // frame in flight
+    bit fr_active;
+    int fr_first;
+    int fr_beats;
+    mfh_hdr_t fr_hdr;
+    mfh_rx_outcome_e fr_outcome;
+    bit fr_header_ok;
+    bit fr_writing;
+    bit fr_cut;
+    tb_sym fr_sym;
+
+    // counters
+    cnt_ev_t cnt[NUM_COUNTERS][$];
+    tb_ev events[$];
+    tb_ev reads[$];
+
+    // statistics
+    int stat_frames[9];
+    int stat_played;
+    int stat_order_skips;
+    int stat_no_slot;
+    int stat_guard;
+    int stat_holdoff;
+    int stat_aborted;
+    int stat_beats;
+    int stat_first_beats;
+    int stat_counter_reads;
+    int stat_racy_reads;
+    int last_cycle;
+    bit stage_a_done;
+    int reset_release;
+
+    function new();
+      active = new();
+      gen_cfg = active;
+      hist_valid_from = 0;
+      do_reset(0);
+    endfunction
+
+    // MESSAGES
+    function void error(int c, string text);
+      errors++;
+      if (messages.size() < 30) messages.push_back($sformatf("cycle %0d: %s", c, text));
+      if (errors <= 30) $display("MODEL ERROR cycle %0d: %s", c, text);
+    endfunction
+
+    function void undecided(int c, string text);
+      ambiguous++;
+      if (messages.size() < 30)
+        messages.push_back($sformatf("cycle %0d: undecided stimulus: %s", c, text));
+      $display("MODEL UNDECIDED cycle %0d: %s", c, text);
+    endfunction
+
+    // TIME
+    function longint unsigned block_time(int c);
+      return time_hist[(c-int'(TIME_LATENCY))&((1<<HIST_BITS)-1)];
+    endfunction
+
+    function bit step_cycle(int c);
+      if (c - int'(TIME_LATENCY) < hist_valid_from) return 0;
+      return step_hist[(c-int'(TIME_LATENCY))&((1<<HIST_BITS)-1)];
+    endfunction
+
+    // Estimated cycle of an instant from cycle c on, without steps
+    function int cycle_estimate(int c, longint unsigned x_ns);
+      longint unsigned now_ns;
+      now_ns = block_time(c);
+      if (x_ns <= now_ns) return c;
+      return c + int'(((x_ns - now_ns) * 8 + 24) / 25);
+    endfunction
+
+    // COUNTERS
+    function void count(int unsigned idx, int lo, int hi, int amount = 1);
+      cnt_ev_t ev;
+      if (amount == 0) return;
+      ev.lo = lo;
+      ev.hi = hi;
+      ev.amount = amount;
+      ev.maybe = 0;
+      cnt[idx].push_back(ev);
+    endfunction
+
+    function void clear_counter(int unsigned idx, int c);
+      cnt_ev_t kept[$];
+      foreach (cnt[idx][n]) begin
+        cnt_ev_t ev = cnt[idx][n];
+        if (ev.hi < c) continue;
+        if (ev.lo < c) begin
+          ev.maybe = 1;
+          ev.lo = c;
+        end
+        kept.push_back(ev);
+      end
+      cnt[idx] = kept;
+    endfunction
+
+    function void check_read(tb_ev rd);
+      int lo_sum, hi_sum;
+      lo_sum = 0;
+      hi_sum = 0;
+      foreach (cnt[rd.index][n]) begin
+        cnt_ev_t ev = cnt[rd.index][n];
+        if (!ev.maybe && ev.hi <= rd.cycle - 3) lo_sum += ev.amount;
+        if (ev.lo <= rd.cycle + 3) hi_sum += ev.amount;
+      end
+      stat_counter_reads++;
+      if (lo_sum != hi_sum) stat_racy_reads++;
+      if (int'(rd.value) < lo_sum || int'(rd.value) > hi_sum) begin
+        if (lo_sum == hi_sum)
+          error(rd.cycle, $sformatf(
+                "counter %s read %0d, expected %0d", counter_name(rd.index), rd.value, lo_sum));
+        else
+          error(rd.cycle, $sformatf(
+                "counter %s read %0d, expected %0d to %0d",
+                counter_name(
+                    rd.index
+                ),
+                rd.value,
+                lo_sum,
+                hi_sum
+                ));
+      end
+    endfunction
+
+    // RESET
+    function void do_reset(int c);
+      running = 0;
+      syms.delete();
+      playing = null;
+      last_play_end = -NEVER;
+      have_last = 0;
+      for (int s = 0; s < int'(DL_SLOTS); s++) free_at[s] = c + 1 + CLEAR_CYCLES;
+      ring_ptr = 0;
+      foreach (seq_seen[m, s]) begin
+        seq_seen[m][s] = 0;
+        seq_expected[m][s] = 0;
+      end
+      fr_active  = 0;
+      fr_writing = 0;
+      foreach (cnt[n]) cnt[n].delete();
+      active = new();
+      gen_cfg = active;
+      reset_release = c + 1;
+    endfunction
+
+    // SCHEDULE
+    // First symbol with W at or after t_ns, under one configuration
+    function void first_at_or_after(longint unsigned t_ns, tb_cfg cfg, output longint unsigned q,
+                                    output int unsigned i);
+      longint unsigned target, q0;
+      target = t_ns + cfg.pa() + cfg.rx_early();
+      q0 = target / cfg.period();
+      for (longint unsigned qq = q0; qq <= q0 + 1; qq++) begin
+        for (int ii = 0; ii < 14; ii++) begin
+          if (qq * cfg.period() + cfg.offset(ii) >= target) begin
+            q = qq;
+            i = ii;
+            return;
+          end
+        end
+      end
+    endfunction
+
+    function void align(int c, longint unsigned t_lo, longint unsigned t_hi, bit count_skipped);
+      longint unsigned q_lo, q_hi;
+      int unsigned i_lo, i_hi;
+      first_at_or_after(t_lo + HOLDOFF_NS, active, q_lo, i_lo);
+      first_at_or_after(t_hi + HOLDOFF_NS, active, q_hi, i_hi);
+      if (q_lo != q_hi || i_lo != i_hi)
+        undecided(c, "first symbol after alignment depends on the exact alignment cycle");
+      gen_q = q_lo;
+      gen_i = i_lo;
+      gen_cfg = active;
+      have_last = 0;
+      running = 1;
+      align_cycle = c;
+      if (count_skipped) begin
+        // symbols whose window opens inside the hold-off are counted
+        longint unsigned q;
+        int i;
+        q = q_lo;
+        i = int'(i_lo);
+        forever begin
+          tb_sym s;
+          if (i == 0) begin
+            if (q == 0) break;
+            q--;
+            i = 13;
+          end else i--;
+          s = new(q, i, active);
+          if (s.w_ns < t_lo) break;
+          stat_holdoff++;
+          count(C_ABANDONED, c, cycle_estimate(c, s.w_ns) + COUNT_SLACK);
+        end
+      end
+    endfunction
+
+    // Moves the generator to the next slot, 0 while a commit is unresolved
+    function bit cross_boundary(int c);
+      longint unsigned next_q;
+      next_q = gen_q + 1;
+      if (apply_slot_q.size() > 0) begin
+        tb_cfg cfg_new;
+        longint unsigned slot_new;
+        cfg_new  = apply_cfg_q[0];
+        slot_new = apply_slot_q[0];
+        if (cfg_new.period() == gen_cfg.period()) begin
+          if (slot_new == next_q) begin
+            gen_cfg = cfg_new;
+            active  = cfg_new;
+            void'(apply_slot_q.pop_front());
+            void'(apply_cfg_q.pop_front());
+          end else if (slot_new < next_q) begin
+            error(c, $sformatf(
+                  "APPLIED_SLOT %0d lies before slot %0d being generated", slot_new, next_q));
+            void'(apply_slot_q.pop_front());
+            void'(apply_cfg_q.pop_front());
+          end
+        end else begin
+          longint unsigned boundary_ns, q_new;
+          boundary_ns = next_q * gen_cfg.period();
+          q_new = (boundary_ns + cfg_new.period() - 1) / cfg_new.period();
+          if (q_new == slot_new) begin
+            next_q  = q_new;
+            gen_cfg = cfg_new;
+            active  = cfg_new;
+            void'(apply_slot_q.pop_front());
+            void'(apply_cfg_q.pop_front());
+          end else if (q_new > slot_new) begin
+            error(c, $sformatf(
+                  "APPLIED_SLOT %0d matches no slot boundary (next would be %0d)", slot_new, q_new
+                  ));
+            void'(apply_slot_q.pop_front());
+            void'(apply_cfg_q.pop_front());
+          end
+        end
+      end else if (commit_pending) begin
+        return 0;
+      end
+      gen_q = next_q;
+      gen_i = 0;
+      return 1;
+    endfunction
+
+    // Generates the next scheduled symbol, 0 while blocked
+    function bit generate_next(int c);
+      forever begin
+        tb_sym s;
+        if (gen_i == 14) begin
+          if (!cross_boundary(c)) return 0;
+        end
+        s = new(gen_q, gen_i, gen_cfg);
+        gen_i++;
+        if (have_last && (s.w_ns <= last_w || s.c_ns <= last_c || s.f_ns <= last_f ||
+                          s.p_ns <= last_p || s.s_ns <= last_s)) begin
+          stat_order_skips++;
+          count(C_ABANDONED, c - 4096, cycle_estimate(c, s.w_ns) + COUNT_SLACK);
+          continue;
+        end
+        have_last = 1;
+        last_w = s.w_ns;
+        last_c = s.c_ns;
+        last_f = s.f_ns;
+        last_p = s.p_ns;
+        last_s = s.s_ns;
+        syms.push_back(s);
+        return 1;
+      end
+    endfunction
+
+    function tb_sym next_unopened();
+      foreach (syms[n]) if (!syms[n].opened) return syms[n];
+      return null;
+    endfunction
+
+    // Makes sure every symbol whose window may open now is generated
+    function bit fill_schedule(int c);
+      if (!running) return 1;
+      forever begin
+        tb_sym s;
+        s = (syms.size() > 0) ? syms[$] : null;
+        if (s != null && !s.opened && s.w_ns > block_time(c)) return 1;
+        if (!generate_next(c)) return 0;
+      end
+    endfunction
+
+    // SLOTS
+    function void release_slot(tb_sym s, int c);
+      if (s.has_slot) free_at[s.slot] = c + CLEAR_CYCLES;
+    endfunction
+
+    function void underrun_check(tb_sym s, int c);
+      if (fr_active && fr_writing && fr_sym == s) begin
+        fr_writing = 0;
+        fr_cut = 1;
+        count(C_DL_UNDERRUN, c, c + COUNT_SLACK);
+      end else if (c - s.c_last_write < WRITE_SLACK) begin
+        undecided(c, $sformatf(
+                  "symbol %0d: rows written %0d cycles before its slot left RECEIVING",
+                  s.label,
+                  c - s.c_last_write
+                  ));
+      end
+    endfunction
+
+    function void abandon(tb_sym s, int c);
+      if (s == last_decided_sym && c - last_decided_cycle < 8)
+        undecided(c, $sformatf(
+                  "symbol %0d abandoned %0d cycles after a frame's first beat",
+                  s.label,
+                  c - last_decided_cycle
+                  ));
+      s.abandoned = 1;
+      count(C_ABANDONED, c, c + COUNT_SLACK);
+      if (s.has_slot && !s.done) begin
+        if (!s.prefetched) underrun_check(s, c);
+        release_slot(s, c);
+      end
+    endfunction
+
+    // Time step or disable: abandon every symbol with an open window
+    function void abandon_all(int c);
+      foreach (syms[n]) begin
+        tb_sym s = syms[n];
+        if (!s.opened) continue;
+        if (s.abandoned || s.done || !s.has_slot) continue;
+        abandon(s, c);
+      end
+      syms.delete();
+      playing = null;
+    endfunction
+
+    // INSTANTS
+    function void instants(int c, longint unsigned now_ns);
+      foreach (syms[n]) begin
+        tb_sym s = syms[n];
+        if (s.abandoned || s.done) continue;
+        if (!s.opened && now_ns >= s.w_ns) begin
+          int ready;
+          s.opened = 1;
+          s.c_open = c;
+          ready = free_at[ring_ptr];
+          if (c >= ready + CLEAR_SLACK) begin
+            s.has_slot = 1;
+            s.slot = ring_ptr;
+            free_at[ring_ptr] = NEVER;
+            ring_ptr = (ring_ptr + 1) % int'(DL_SLOTS);
+          end else begin
+            if (c >= ready - 2)
+              undecided(c, $sformatf(
+                        "symbol %0d: window opens %0d cycles after its slot's clear ends",
+                        s.label,
+                        c - ready
+                        ));
+            s.abandoned = 1;
+            stat_no_slot++;
+            count(C_ABANDONED, c, c + COUNT_SLACK);
+          end
+        end
+        if (!s.has_slot || s.abandoned) continue;
+        if (!s.closed && now_ns >= s.c_ns) s.closed = 1;
+        if (!s.prefetched && now_ns >= s.f_ns) begin
+          s.c_prefetch = c;
+          if (last_play_end >= c) begin
+            stat_guard++;
+            abandon(s, c);
+            continue;
+          end
+          s.prefetched = 1;
+          underrun_check(s, c);
+          begin
+            int missing = 0;
+            foreach (s.dl[e]) if (s.dl[e].valid && s.dl[e].received != s.dl[e].count) missing++;
+            count(C_DL_MISSING, c, c + COUNT_SLACK, missing);
+          end
+        end
+        if (s.prefetched && !s.started && now_ns >= s.p_ns) begin
+          s.started = 1;
+          s.c_play = c;
+          s.beat = 0;
+          if (playing != null) error(c, "model: two play-outs at once");
+          playing = s;
+          last_play_end = c + int'(s.cfg.k_res()) - 1;
+        end
+      end
+    endfunction
+
+    // PRECODER
+    function logic [BEAT_W-1:0] beat_data(tb_sym s, int k);
+      logic [BEAT_W-1:0] beat;
+      beat = '0;
+      for (int l = 0; l < int'(s.cfg.layers()); l++) begin
+        int key = l * 4096 + k;
+        if (s.data.exists(key)) beat[32*l+:32] = s.data[key];
+      end
+      return beat;
+    endfunction
+
+    function void compare_beat(int c, cyc_rec_t r, bit exp_valid, bit exp_first, bit exp_last,
+                               bit exp_abort, int unsigned exp_symbol, logic [BEAT_W-1:0] exp_data);
+      bit bad;
+      bad = (r.pre_valid !== exp_valid) || (r.pre_first !== exp_first) ||
+          (r.pre_last !== exp_last) || (r.pre_abort !== exp_abort) ||
+          (r.pre_symbol !== SYM_W'(exp_symbol)) || (r.pre_data !== exp_data);
+      if (!bad) return;
+      beat_errors++;
+      if (beat_errors <= 8) begin
+        string lanes;
+        lanes = "";
+        for (int l = 0; l < 16; l++)
+        if (r.pre_data[32*l+:32] !== exp_data[32*l+:32])
+          lanes = {lanes, $sformatf(" lane%0d %h/%h", l, r.pre_data[32*l+:32], exp_data[32*l+:32])};
+        error(c, $sformatf(
+              "precoder seen v%0b f%0b l%0b a%0b sym %0d, expected v%0b f%0b l%0b a%0b sym %0d%s",
+              r.pre_valid,
+              r.pre_first,
+              r.pre_last,
+              r.pre_abort,
+              r.pre_symbol,
+              exp_valid,
+              exp_first,
+              exp_last,
+              exp_abort,
+              exp_symbol,
+              lanes
+              ));
+      end else if (beat_errors == 9) begin
+        error(c, "further precoder mismatches not listed");
+      end
+    endfunction
+
+    function void playout(int c, cyc_rec_t r, bit abort_now);
+      tb_sym s;
+      int k_total;
+      s = playing;
+      if (s == null) begin
+        compare_beat(c, r, 0, 0, 0, 0, 0, '0);
+        return;
+      end
+      k_total = int'(s.cfg.k_res());
+      compare_beat(c, r, 1, s.beat == 0, (s.beat == k_total - 1) || abort_now, abort_now, s.label,
+                   beat_data(s, s.beat));
+      if (s.beat == 0) stat_first_beats++;
+      stat_beats++;
+      s.beat++;
+      if (abort_now) begin
+        stat_aborted++;
+        playing = null;
+        last_play_end = c;
+      end else if (s.beat == k_total) begin
+        s.done = 1;
+        stat_played++;
+        count(C_DL_PLAYED, c, c + COUNT_SLACK);
+        free_at[s.slot] = c + 1 + CLEAR_CYCLES;
+        playing = null;
+      end
+    endfunction
+
+    // INGRESS
+    function mfh_rx_outcome_e decide(int c, mfh_hdr_t h, bit last, logic [KEEP_W-1:0] keep);
+      int unsigned cls, stream, entry, start, cnt_prb;
+      int unsigned distance;
+      bit in_seq, dup;
+      tb_sym s;
+      fr_header_ok = 0;
+      fr_writing = 0;
+      fr_sym = null;
+
+      // format
+      if (h.ethertype != 16'(active.ethertype())) return RX_MALFORMED;
+      if (!(h.msg inside {MSG_DL_UPLANE, MSG_DL_CPLANE, MSG_UL_CPLANE})) return RX_MALFORMED;
+      if (h.stream > 15) return RX_MALFORMED;
+      if (h.prb_count == 0) return RX_MALFORMED;
+      if (h.msg == MSG_DL_UPLANE && 18 + 48 * int'(h.prb_count) > int'(active.mtu()))
+        return RX_MALFORMED;
+      if (h.msg != MSG_DL_UPLANE && !(last && $countones(keep) >= 32 && $countones(keep) <= 60))
+        return RX_MALFORMED;
+      fr_header_ok = 1;
+
+      // sequence, updated for every well-formed frame
+      cls = int'(h.msg) - 1;
+      stream = int'(h.stream);
+      in_seq = 1;
+      dup = 0;
+      if (seq_seen[cls][stream]) begin
+        distance = (seq_expected[cls][stream] - int'(h.seq)) & 16'hFFFF;
+        in_seq = (distance == 0);
+        dup = (distance >= 1 && distance <= SEQ_DUP_SPAN);
+      end
+      if (!dup) begin
+        seq_seen[cls][stream] = 1;
+        seq_expected[cls][stream] = (int'(h.seq) + 1) & 16'hFFFF;
+      end
+
+      // window
+      s = null;
+      foreach (syms[n])
+      if (syms[n].opened && !syms[n].closed && syms[n].has_slot && !syms[n].abandoned &&
+            syms[n].label == int'(h.symbol))
+        s = syms[n];
+      if (s == null) begin
+        tb_sym nxt;
+        nxt = running ? next_unopened() : null;
+        if (nxt == null) return RX_EARLY;
+        if (sym_at_or_after(h.symbol, SYM_W'(nxt.label))) return RX_EARLY;
+        // while the timebase aligns every such frame is early
+        if (c < align_cycle + 128)
+          undecided(c, "frame for a past symbol while the timebase aligns");
+        return RX_LATE;
+      end
+
+      // range against the symbol's own snapshot
+      start   = int'(h.start_prb);
+      cnt_prb = int'(h.prb_count);
+      if (stream >= s.cfg.layers() || start + cnt_prb > s.cfg.prbs()) return RX_MALFORMED;
+
+      if (dup) return RX_DUPLICATE;
+      if (!in_seq) return RX_OUT_OF_SEQ;
+
+      // section table
+      last_decided_cycle = c;
+      last_decided_sym = s;
+      entry = stream * 4 + int'(h.section[1:0]);
+      if (h.msg == MSG_UL_CPLANE) begin
+        if (s.ul_valid[entry]) return RX_CONFLICT;
+        s.ul_valid[entry] = 1;
+        return RX_ACCEPT_C;
+      end
+      if (h.msg == MSG_DL_CPLANE) begin
+        if (s.dl[entry].valid) return RX_CONFLICT;
+        s.dl[entry].valid = 1;
+        s.dl[entry].section = h.section;
+        s.dl[entry].start = 16'(start);
+        s.dl[entry].count = 16'(cnt_prb);
+        s.dl[entry].received = 0;
+        s.dl[entry].next = 16'(start);
+        return RX_ACCEPT_C;
+      end
+      if (!s.dl[entry].valid || s.dl[entry].section != h.section ||
+          start < int'(s.dl[entry].start) ||
+          start + cnt_prb > int'(s.dl[entry].start) + int'(s.dl[entry].count))
+        return RX_UNMATCHED;
+      if (start < int'(s.dl[entry].next)) return RX_DUPLICATE;
+      s.dl[entry].received += 16'(cnt_prb);
+      s.dl[entry].next = 16'(start + cnt_prb);
+      fr_writing = 1;
+      fr_sym = s;
+      return RX_ACCEPT_U;
+    endfunction
+
+    function void write_rows(int c, logic [BEAT_W-1:0] data);
+      int base, lo, hi;
+      tb_sym s;
+      s = fr_sym;
+      lo = 12 * int'(fr_hdr.start_prb);
+      hi = 12 * (int'(fr_hdr.start_prb) + int'(fr_hdr.prb_count));
+      base = lo - 8 + 16 * fr_beats;
+      for (int i = 0; i < 16; i++) begin
+        int k = base + i;
+        if (k >= lo && k < hi) s.data[int'(fr_hdr.stream)*4096+k] = data[32*i+:32];
+      end
+      s.c_last_write = c;
+    endfunction
+
+    function void ingress(int c, cyc_rec_t r);
+      int expected_beats;
+      if (!r.ax_valid) return;
+      if (!fr_active) begin
+        fr_active = 1;
+        fr_first = c;
+        fr_beats = 0;
+        fr_cut = 0;
+        fr_hdr = hdr_unpack(r.ax_data);
+        fr_outcome = decide(c, fr_hdr, r.ax_last, r.ax_keep);
+      end
+      expected_beats = (32 + 48 * int'(fr_hdr.prb_count) + 63) / 64;
+      if (r.ax_last && 64 * fr_beats + $countones(r.ax_keep) != 32 + 48 * int'(fr_hdr.prb_count))
+        fr_writing = 0;
+      if (fr_writing && fr_beats < expected_beats) write_rows(c, r.ax_data);
+      fr_beats++;
+      if (r.ax_last) begin
+        int bytes;
+        bytes = 64 * (fr_beats - 1) + $countones(r.ax_keep);
+        if (fr_header_ok && fr_hdr.msg == MSG_DL_UPLANE && bytes != 32 + 48 * int'(fr_hdr.prb_count))
+          fr_outcome = RX_MALFORMED;
+        count(C_RX_FRAMES, fr_first, c + COUNT_SLACK);
+        count(outcome_counter(fr_outcome), fr_first, c + COUNT_SLACK);
+        stat_frames[int'(fr_outcome)]++;
+        fr_active  = 0;
+        fr_writing = 0;
+      end
+    endfunction
+
+    function int unsigned outcome_counter(mfh_rx_outcome_e o);
+      case (o)
+        RX_ACCEPT_U: return C_RX_ACCEPT_U;
+        RX_ACCEPT_C: return C_RX_ACCEPT_C;
+        RX_MALFORMED: return C_RX_MALFORMED;
+        RX_EARLY: return C_RX_EARLY;
+        RX_LATE: return C_RX_LATE;
+        RX_DUPLICATE: return C_RX_DUPLICATE;
+        RX_OUT_OF_SEQ: return C_RX_OUT_OF_SEQ;
+        RX_UNMATCHED: return C_RX_UNMATCHED;
+        default: return C_RX_CONFLICT;
+      endcase
+    endfunction
+
+    // BENCH EVENTS
+    function void bench_events(int c);
+      while (events.size() > 0 && events[0].cycle <= c) begin
+        tb_ev ev = events.pop_front();
+        case (ev.kind)
+          EV_ENABLE: begin
+            if (!running) align(c, block_time(ev.cycle), block_time(ev.cycle + 6), 0);
+          end
+          EV_DISABLE: begin
+            if (running) begin
+              abandon_all(c);
+              running = 0;
+            end
+          end
+          EV_ACTIVE: begin
+            active  = ev.cfg;
+            gen_cfg = ev.cfg;
+          end
+          EV_CNT_READ: reads.push_back(ev);
+          EV_CNT_CLEAR: begin
+            // reads before the clearing write see the old count
+            while (reads.size() > 0 && reads[0].cycle < ev.cycle) check_read(reads.pop_front());
+            clear_counter(ev.index, ev.cycle);
+          end
+          default: ;
+        endcase
+      end
+      while (reads.size() > 0 && reads[0].cycle + 2 * COUNT_SLACK <= c)
+      check_read(reads.pop_front());
+    endfunction
+
+    // ONE CYCLE
+    // Returns 0 when the cycle must wait for a commit to be resolved
+    function bit process(int c, cyc_rec_t r);
+      longint unsigned now_ns;
+      bit step;
+      if (r.in_reset) begin
+        do_reset(c);
+        compare_beat(c, r, 0, 0, 0, 0, 0, '0);
+        last_cycle = c;
+        return 1;
+      end
+      now_ns = block_time(c);
+      step   = (c - int'(TIME_LATENCY) >= reset_release) && step_cycle(c);
+      if (!stage_a_done) begin
+        bench_events(c);
+        stage_a_done = 1;
+      end
+      if (!step && !fill_schedule(c)) return 0;
+      stage_a_done = 0;
+
+      if (step) begin
+        bit was_running;
+        tb_sym was_playing;
+        was_running = running;
+        was_playing = playing;
+        count(C_TIME_STEPS, c - 8, c + COUNT_SLACK);
+        if (was_running) begin
+          if (was_playing != null) begin
+            playing = was_playing;
+            playout(c, r, 1);
+          end else begin
+            compare_beat(c, r, 0, 0, 0, 0, 0, '0);
+          end
+          abandon_all(c);
+          if (was_playing != null) was_playing.abandoned = 1;
+          align(c, now_ns, now_ns, 1);
+        end else begin
+          compare_beat(c, r, 0, 0, 0, 0, 0, '0);
+        end
+        ingress(c, r);
+      end else begin
+        if (running) instants(c, now_ns);
+        playout(c, r, 0);
+        ingress(c, r);
+      end
+
+      // drop finished symbols
+      while (syms.size() > 0 && (syms[0].done || syms[0].abandoned || (syms[0].opened && !syms[0].has_slot)))
+      void'(syms.pop_front());
+      last_cycle = c;
+      return 1;
+    endfunction
+
+    // Remaining counter reads at the end of a test
+    function void flush();
+      while (reads.size() > 0) check_read(reads.pop_front());
+    endfunction
+
+    // EXACT-CYCLE CHECK
+    // 1 when a first beat of symbol label in this cycle is on its play-out
+    // instant, 0 when it is not, -1 when no scheduled symbol has that label
+    function int first_beat_on_instant(int unsigned label, longint unsigned now_ns,
+                                       longint unsigned prev_ns, output longint unsigned p_found);
+      longint best_dist;
+      bit found;
+      best_dist = -1;
+      found = 0;
+      p_found = 0;
+      foreach (epoch_cfg_q[e]) begin
+        tb_cfg cfg;
+        longint unsigned q_est;
+        cfg   = epoch_cfg_q[e];
+        q_est = (now_ns + cfg.pa()) / cfg.period();
+        for (longint unsigned q = (q_est > 0 ? q_est - 1 : 0); q <= q_est + 1; q++) begin
+          if (q < epoch_slot_q[e]) continue;
+          for (int i = 0; i < 14; i++) begin
+            longint unsigned p;
+            longint distance_ns;
+            if (((14 * q + i) & 16'hFFFF) != label) continue;
+            p = q * cfg.period() + cfg.offset(i) - cfg.pa();
+            distance_ns = (p > now_ns) ? longint'(p - now_ns) : longint'(now_ns - p);
+            if (!found || distance_ns < best_dist) begin
+              best_dist = distance_ns;
+              p_found = p;
+              found = 1;
+            end
+          end
+        end
+      end
+      if (!found) return -1;
+      return (p_found <= now_ns && p_found > prev_ns) ? 1 : 0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1020 @@
+// COMMON STEPS
+
+// Reset, initial clear, configuration and enable
+task bring_up(tb_cfg cfg, longint unsigned start_ns = 64'd1_000_000_000);
+  timeline_start(vif.cyc + 2, start_ns);
+  apply_reset();
+  wait_ready();
+  commit_ok(cfg);
+  enable_schedule();
+endtask
+
+// Whole-carrier traffic for count symbols from s on, returns the symbol after
+task run_symbols(inout tb_sym s, input int count, input int gap_pct = 0,
+                 input int unsigned layer_mask = 16'hFFFF);
+  for (int n = 0; n < count; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    send_symbol(s, gap_pct, layer_mask);
+    s = sym_after(s, s.cfg);
+  end
+endtask
+
+// Waits until symbol s has played
+task wait_played(tb_sym s);
+  wait_cycle(cycle_at(s.p_ns) + int'(s.cfg.k_res()) + 40);
+endtask
+
+// Background traffic with a configuration per slot. While a commit is
+// unresolved it sends only what both sets accept.
+tb_cfg traffic_safe;
+int unsigned traffic_data_mask;
+int unsigned traffic_desc_mask;
+int traffic_gap;
+bit traffic_stop;
+
+function tb_cfg cfg_of_slot(longint unsigned q);
+  tb_cfg cfg;
+  cfg = null;
+  if (model.commit_pending && traffic_safe != null) return traffic_safe;
+  for (int e = 0; e < model.epoch_slot_q.size(); e++)
+  if (model.epoch_slot_q[e] <= q) cfg = model.epoch_cfg_q[e];
+  return cfg;
+endfunction
+
+task traffic_loop(tb_sym first, int stop_cycle);
+  tb_sym s;
+  s = first;
+  while (!traffic_stop && cycle_at(
+      s.w_ns
+  ) < stop_cycle) begin
+    tb_cfg cfg;
+    int c;
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cfg = cfg_of_slot(s.q);
+    s   = sym(s.q, s.i, cfg);
+    c   = cycle_at(s.w_ns) + 1;
+    for (int l = 0; l < int'(cfg.layers()); l++)
+    if (traffic_desc_mask[l])
+      send_section(l, s, l, 0, cfg.prbs(), cfg.max_pkt_prbs(), c, traffic_gap,
+                   traffic_data_mask[l]);
+    s = sym_after(s, cfg);
+  end
+endtask
+
+// TESTS
+
+// Register map, reset values, PSLVERR, and an access in the first cycle after reset
+task t_reset_values();
+  int unsigned unmapped[11] = '{
+      'h020,
+      'h0FC,
+      'h13C,
+      'h178,
+      'h17C,
+      'h1C0,
+      'h23C,
+      'h2C0,
+      'h34C,
+      'h400,
+      'hFFC
+  };
+  int unsigned read_only[7] = '{
+      A_ID,
+      A_STATUS,
+      A_APPLIED_SLOT,
+      A_CHECK_CODE,
+      A_MAX_PKT_PRBS,
+      A_ACTIVE,
+      A_ACTIVE + 4
+  };
+  logic [31:0] v;
+  tb_cfg bad;
+  int c;
+  timeline_start(vif.cyc + 2, 64'd5_000_000_000);
+  apply_reset(6);
+  // AXIS beat and APB setup in the first cycle after reset
+  send(cplane(2, 0, 0, 0, 0, 1, 7), rst_release, 1);
+  wait_cycle(rst_release - 1);
+  reg_read(A_ID, v);
+  reg_read(A_STATUS, v);
+  if (v !== 0) bench_error($sformatf("STATUS reads 0x%0x right after reset, expected 0", v));
+  reg_read(A_CTRL, v);
+  if (v !== 0) bench_error($sformatf("CTRL reads 0x%0x after reset", v));
+  reg_read(A_APPLIED_SLOT, v);
+  if (v !== 0) bench_error($sformatf("APPLIED_SLOT reads 0x%0x after reset", v));
+  reg_read(A_IRQ_STATUS, v);
+  if (v !== 0) bench_error($sformatf("IRQ_STATUS reads 0x%0x after reset", v));
+  reg_read(A_IRQ_ENABLE, v);
+  if (v !== 0) bench_error($sformatf("IRQ_ENABLE reads 0x%0x after reset", v));
+  reg_read(A_CHECK_CODE, v);
+  if (v !== 0) bench_error($sformatf("CHECK_CODE reads 0x%0x after reset", v));
+  reg_read(A_MAX_PKT_PRBS, v);
+  if (v !== 187) bench_error($sformatf("MAX_PKT_PRBS reads %0d after reset", v));
+  for (int w = 0; w < int'(CFG_WORDS); w++) begin
+    if (cfg_word(4 * w) < 0) continue;
+    reg_read(A_SHADOW + 4 * w, v);
+    reg_read(A_ACTIVE + 4 * w, v);
+    if ((v & cfg_mask(w)) !== shadow.w[w])
+      bench_error($sformatf(
+                  "active 0x%03x reads 0x%08x after reset, expected 0x%08x",
+                  A_ACTIVE + 4 * w,
+                  v,
+                  shadow.w[w]
+                  ));
+  end
+  read_counters();
+
+  // unmapped addresses and read-only registers
+  foreach (unmapped[n]) begin
+    reg_read(unmapped[n], v);
+    wr(unmapped[n], 32'hFFFF_FFFF);
+  end
+  foreach (read_only[n]) wr(read_only[n], 32'h1234_5678);
+  reg_read(A_ID, v);
+  reg_read(A_ACTIVE + 4, v);
+  if (v !== 500000) bench_error($sformatf("active SLOT_PERIOD changed by a refused write: %0d", v));
+  reg_read(A_MAX_PKT_PRBS, v);
+  if (v !== 187) bench_error("MAX_PKT_PRBS changed by a refused write");
+  // address bits 1:0 are ignored
+  reg_read(A_ID + 1, v);
+  reg_read(A_ID + 3, v);
+
+  // byte strobes on a read-write register
+  reg_write(A_SHADOW + 4 * W_SLOT_PERIOD, 32'hAABB_CCDD, 4'b0010, c);
+  reg_read(A_SHADOW + 4 * W_SLOT_PERIOD, v);
+  reg_write(A_SHADOW + 4 * W_SLOT_PERIOD, 32'd500000, 4'hF, c);
+  reg_write(A_IRQ_ENABLE, 32'h0000_0007, 4'b0001, c);
+  reg_read(A_IRQ_ENABLE, v);
+  if (v[2:0] !== 3'b111) bench_error($sformatf("IRQ_ENABLE reads 0x%0x", v));
+
+  // the initial clear ends and READY rises
+  wait_ready();
+
+  // a refused set raises REFUSED and vif.irq_o, the active set stays
+  bad = shadow.copy();
+  bad.set_carrier(8, 0);
+  begin
+    int code;
+    longint unsigned slot;
+    commit(bad, code, slot);
+  end
+  wait_cycles(2);
+  if (vif.irq_o !== 1'b1) bench_error("irq_o low with REFUSED pending and enabled");
+  wr(A_IRQ_STATUS, IRQ_REFUSED);
+  wait_cycles(2);
+  if (vif.irq_o !== 1'b0) bench_error("irq_o high after REFUSED was cleared");
+  reg_read(A_ACTIVE, v);
+  if (v !== 32'h0010_0113) bench_error($sformatf("active CARRIER 0x%0x after a refused commit", v));
+  wr(A_SHADOW, 32'h0010_0113);
+
+  // a time step while stopped is counted and flagged
+  timeline_step(vif.cyc + 4, 64'd7_000_000_000);
+  wait_cycles(40);
+  reg_read(A_IRQ_STATUS, v);
+  if (!v[2]) bench_error("IRQ_STATUS.TIME_STEP not set by a step");
+  wr(A_IRQ_STATUS, IRQ_TIME_STEP);
+  expect_counter(C_TIME_STEPS, 1);
+  expect_counter(C_RX_FRAMES, 1);
+  expect_counter(C_RX_EARLY, 1);
+  wr(A_COUNTER + 4 * C_RX_FRAMES, 0);
+  expect_counter(C_RX_FRAMES, 0);
+  read_counters();
+endtask
+
+// Default slot with the reset offset table, first beats across two slots
+task t_normal_cp();
+  tb_cfg c;
+  tb_sym s;
+  longint unsigned start;
+  c = small_cfg();
+  for (int i = 0; i < 14; i++) c.w[W_SYM_OFFSET+i] = 32'(normal_cp_offset(i));
+  c.w[W_SLOT_PERIOD] = 500000;
+  c.w[W_RX_EARLY] = 3000;
+  // start late in a slot so two slot boundaries are crossed
+  start = 64'd2_000_000_000 + 400000;
+  bring_up(c, start);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 22, 20);
+  wait_played(s);
+  read_counters();
+endtask
+
+// Unequal symbol lengths, first beats across two slots
+task t_unequal_offsets();
+  tb_cfg c;
+  tb_sym s;
+  c = small_cfg();
+  unequal_offsets(c);
+  bring_up(c, 64'd3_000_000_000 + 40000);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 30, 0);
+  wait_played(s);
+  read_counters();
+endtask
+
+// Every layer count from 1 to 16
+task t_layers_1_to_16();
+  tb_cfg c;
+  tb_sym s;
+  timeline_start(vif.cyc + 2, 64'd4_000_000_000);
+  apply_reset();
+  wait_ready();
+  for (int l = 1; l <= 16; l++) begin
+    c = small_cfg(8, l);
+    commit_ok(c);
+    enable_schedule();
+    s = sym(enable_q, enable_i);
+    run_symbols(s, 2, (l % 2) ? 0 : 25);
+    wait_played(s);
+    wait_quiet();
+    disable_schedule();
+    read_counters();
+  end
+endtask
+
+// Every rotation: start PRBs giving each k_s mod 16, on every stream
+task t_rotation_all();
+  tb_cfg c;
+  tb_sym s;
+  int starts[4] = '{0, 1, 3, 6};
+  int counts[4] = '{1, 2, 3, 10};
+  c = small_cfg(16, 16);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 6; n++) begin
+    int cw;
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw = cycle_at(s.w_ns) + 1;
+    for (int l = 0; l < 16; l++) begin
+      for (int e = 0; e < 4; e++) begin
+        int st = (starts[e] + n) % 6;
+        send_section(l, s, 4 * n + e, st, counts[e], (n % 2) ? 2 : 30, cw, (n >= 3) ? 20 : 0);
+      end
+    end
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+endtask
+
+// Sections ending mid-row in PRB 274
+task t_prb274_midrow();
+  tb_cfg c;
+  tb_sym s;
+  c = full_cfg(3);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 3; n++) begin
+    int cw;
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw = cycle_at(s.w_ns) + 1;
+    send_section(0, s, 0, 0, 275, 187, cw);
+    send_section(1, s, 1, 270, 5, 187, cw);
+    send_section(1, s, 2, 274, 1, 187, cw);
+    send_section(1, s, 3, 100 + n, 7, 3, cw);
+    send_section(2, s, 0, 273 - n, 2 + n, 1, cw);
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+endtask
+
+// A 275-PRB section in several packets at one MTU, descriptors over the MTU
+task split_at_mtu(int unsigned mtu);
+  tb_cfg c;
+  tb_sym s;
+  c = full_cfg(4);
+  c.w[W_MTU] = mtu;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 3; n++) begin
+    int cw;
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw = cycle_at(s.w_ns) + 1;
+    for (int l = 0; l < 4; l++)
+    send_section(l, s, l, 0, 275, c.max_pkt_prbs(), cw, n == 1 ? 15 : 0);
+    // UL descriptor of the whole carrier
+    send(cplane(3, 0, s.label, 0, 0, 275, next_seq(3, 0)), cw);
+    // one PRB over the packet limit is malformed, and does not use a sequence number
+    send(uplane(3, s.label, 3, 0, c.max_pkt_prbs() + 1, seq_next[0][3]), cw);
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+endtask
+
+task t_split_mtu9000();
+  split_at_mtu(9000);
+endtask
+
+task t_split_mtu1500();
+  split_at_mtu(1500);
+endtask
+
+// Packets on the first and last cycle of a window, and the next packet in
+// sequence after a late one
+task t_window_edges();
+  tb_cfg c;
+  tb_sym s, t;
+  c = small_cfg(8, 4);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 4; n++) begin
+    int cw, cc;
+    t  = sym_after(s);
+    cw = cycle_at(s.w_ns);
+    cc = cycle_at(s.c_ns);
+    wait_cycle(cw - 30);
+    wait_tx_idle();
+    // one cycle early, then on the opening cycle
+    send(cplane(2, 0, s.label, 0, 0, 8, next_seq(2, 0)), cw - 1, 1);
+    send(cplane(2, 0, s.label, 0, 0, 8, next_seq(2, 0)), cw, 1);
+    send(uplane(0, s.label, 0, 0, 8, next_seq(1, 0)), cw + 1, 1);
+    send(cplane(2, 1, s.label, 1, 0, 8, next_seq(2, 1)), cw + 3, 0);
+    send(cplane(2, 2, s.label, 2, 0, 8, next_seq(2, 2)), cw + 3, 0);
+    send(uplane(1, s.label, 1, 0, 4, next_seq(1, 1)), cw + 3, 0);
+    wait_cycle(cc - 40);
+    wait_tx_idle();
+    // on the last cycle of the window, then on or just after the closing cycle
+    if (n % 2 == 0) begin
+      send(cplane(2, 3, s.label, 3, 0, 8, next_seq(2, 3)), cc - 1, 1);
+      send(uplane(2, s.label, 2, 0, 8, next_seq(1, 2)), cc, 1);
+    end else begin
+      send(uplane(1, s.label, 1, 4, 4, next_seq(1, 1)), cc - 1, 1);
+      send(uplane(2, s.label, 2, 0, 8, next_seq(1, 2)), cc + 3, 1);
+    end
+    // the next symbol's packet of stream 2 follows the late one in sequence
+    wait_cycle(cycle_at(t.w_ns) - 4);
+    send(cplane(2, 2, t.label, 2, 0, 8, next_seq(2, 2)), cycle_at(t.w_ns) + 1);
+    send(uplane(2, t.label, 2, 0, 8, next_seq(1, 2)), cycle_at(t.w_ns) + 1);
+    s = sym_after(t);
+  end
+  wait_played(s);
+  read_counters();
+  expect_counter(C_RX_LATE, 4);
+  expect_counter(C_RX_EARLY, 4);
+endtask
+
+// Missing and duplicated sections, and a repeated packet inside a section
+task t_missing_duplicate();
+  tb_cfg c;
+  tb_sym s;
+  int cw;
+  int unsigned q;
+  c = small_cfg(8, 4);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  cw = cycle_at(s.w_ns) + 1;
+  // stream 0: descriptor without data, missing
+  send(cplane(2, 0, s.label, 0, 0, 8, next_seq(2, 0)), cw);
+  // stream 1: the same packet twice, the second a duplicate by sequence
+  send(cplane(2, 1, s.label, 1, 0, 8, next_seq(2, 1)), cw);
+  q = next_seq(1, 1);
+  send(uplane(1, s.label, 1, 0, 8, q), cw);
+  send(uplane(1, s.label, 1, 0, 8, q), cw);
+  // stream 2: a repeated packet with a new number is a duplicate by PRB, then the rest
+  send(cplane(2, 2, s.label, 2, 0, 8, next_seq(2, 2)), cw);
+  send(uplane(2, s.label, 2, 0, 4, next_seq(1, 2)), cw);
+  send(uplane(2, s.label, 2, 0, 4, next_seq(1, 2)), cw);
+  send(uplane(2, s.label, 2, 4, 4, next_seq(1, 2)), cw);
+  // stream 3: a gap leaves the section incomplete, a second descriptor conflicts
+  send(cplane(2, 3, s.label, 3, 0, 8, next_seq(2, 3)), cw);
+  send(cplane(2, 3, s.label, 7, 0, 8, next_seq(2, 3)), cw);
+  send(uplane(3, s.label, 3, 0, 4, next_seq(1, 3)), cw);
+  send(uplane(3, s.label, 3, 6, 2, next_seq(1, 3)), cw);
+  // unmatched: no descriptor, another section id, outside the section
+  send(uplane(3, s.label, 2, 0, 2, next_seq(1, 3)), cw);
+  send(uplane(3, s.label, 7, 0, 2, next_seq(1, 3)), cw);
+  send(cplane(2, 0, s.label, 1, 2, 2, next_seq(2, 0)), cw);
+  send(uplane(0, s.label, 1, 3, 2, next_seq(1, 0)), cw);
+  // sequence 64 behind is a duplicate, 65 behind is out of sequence
+  send(uplane(1, s.label, 1, 0, 8, (seq_next[0][1] - 64) & 16'hFFFF), cw);
+  send(uplane(1, s.label, 1, 0, 8, (seq_next[0][1] - 65) & 16'hFFFF), cw);
+  seq_next[0][1] = (seq_next[0][1] - 64) & 16'hFFFF;
+  s = sym_after(s);
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_DL_MISSING, 3);
+  expect_counter(C_RX_CONFLICT, 1);
+  expect_counter(C_RX_UNMATCHED, 3);
+  expect_counter(C_RX_OUT_OF_SEQ, 1);
+  expect_counter(C_RX_DUPLICATE, 3);
+endtask
+
+// Layer count and carrier size changed under traffic, sections missing on the high layers
+task t_layers_change();
+  tb_cfg c16, c4, c16b, c_prb;
+  tb_sym s;
+  int until_cycle;
+  c16 = small_cfg(8, 16);
+  bring_up(c16);
+  s = sym(enable_q, enable_i);
+  traffic_stop = 0;
+  traffic_gap = 0;
+  traffic_desc_mask = 16'hFFFF;
+  traffic_data_mask = 16'hFFFF;
+  until_cycle = cycle_at(s.w_ns) + 4 * 21504;
+  fork
+    traffic_loop(s, until_cycle);
+    begin
+      wait_cycles(6000);
+      c4 = small_cfg(8, 4);
+      traffic_safe = c4;
+      commit_ok(c4);
+      wait_cycles(22000);
+      // back to 16 layers: data on layers 0 to 3, descriptors without data on 4 to 7
+      c16b = small_cfg(8, 16);
+      traffic_desc_mask = 16'h00FF;
+      traffic_data_mask = 16'h000F;
+      traffic_safe = c4;
+      commit_ok(c16b);
+      wait_cycles(22000);
+      c_prb = small_cfg(16, 16);
+      traffic_safe = small_cfg(8, 16);
+      commit_ok(c_prb);
+    end
+  join
+  traffic_safe = null;
+  wait_cycles(2000);
+  read_counters();
+endtask
+
+// Time step during receive, next window right after the hold-off
+task t_step_receive();
+  tb_cfg c;
+  tb_sym s, n2;
+  int cp, cs;
+  longint unsigned t_new;
+  logic [31:0] v;
+  c = small_cfg(64, 2);
+  c.w[W_RX_EARLY] = 1600;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 3);
+  // a long packet of stream 1 is on the wire when the step comes
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  wait_tx_idle();
+  cp = cycle_at(s.w_ns) + 2;
+  send(cplane(2, 1, s.label, 1, 0, 64, next_seq(2, 1)), cp - 1, 1);
+  send(uplane(1, s.label, 1, 0, 64, next_seq(1, 1)), cp, 1);
+  // the first symbol after the step opens its window 2 ns after the hold-off
+  n2 = sym(s.q + 40, 3);
+  t_new = n2.w_ns - HOLDOFF_NS - 2;
+  cs = cp + 20 - int'(TIME_LATENCY);
+  wait_cycle(cs - 2);
+  timeline_step(cs, t_new);
+  wait_cycle(cycle_at(n2.w_ns) - 4);
+  if (cycle_at(n2.w_ns) - (cs + int'(TIME_LATENCY)) > 3530)
+    bench_error("step test: the next window is not right after the hold-off");
+  s = n2;
+  wait_tx_idle();
+  send(cplane(2, 0, s.label, 0, 0, 64, next_seq(2, 0)), cycle_at(s.w_ns), 1);
+  send(uplane(0, s.label, 0, 0, 64, next_seq(1, 0)), cycle_at(s.w_ns) + 1, 1);
+  s = sym_after(s);
+  run_symbols(s, 3);
+  wait_played(s);
+  reg_read(A_IRQ_STATUS, v);
+  if (!v[2]) bench_error("IRQ_STATUS.TIME_STEP not set");
+  read_counters();
+  expect_counter(C_DL_UNDERRUN, 1);
+  expect_counter(C_TIME_STEPS, 1);
+endtask
+
+// Time step during play-out, forward and then back, and between prefetch and play-out
+task t_step_playout();
+  tb_cfg c;
+  tb_sym s, n2;
+  int cs;
+  c = small_cfg(64, 2);
+  c.w[W_RX_EARLY] = 1600;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+  // forward, in the middle of a play-out
+  cs = cycle_at(s.p_ns) + 300 - int'(TIME_LATENCY);
+  n2 = sym(s.q + 3, 9);
+  wait_cycle(cs - 2);
+  timeline_step(cs, n2.w_ns - HOLDOFF_NS - 1);
+  s = n2;
+  run_symbols(s, 2);
+  // back, in the middle of the next play-out
+  cs = cycle_at(s.p_ns) + 500 - int'(TIME_LATENCY);
+  n2 = sym(s.q - 2, 5);
+  wait_cycle(cs - 2);
+  timeline_step(cs, n2.w_ns - HOLDOFF_NS - 3);
+  s = n2;
+  run_symbols(s, 2);
+  // forward again, after the prefetch and before the first beat
+  cs = cycle_at(s.p_ns) - 10 - int'(TIME_LATENCY);
+  n2 = sym(s.q + 7, 0);
+  wait_cycle(cs - 2);
+  timeline_step(cs, n2.w_ns - HOLDOFF_NS - 2);
+  s = n2;
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_TIME_STEPS, 3);
+endtask
+
+// A packet held by the MAC past its prefetch until its slot serves a later
+// symbol, then the same across a time step
+task t_stalled_packet_reuse();
+  tb_cfg c;
+  tb_sym s, later, n2;
+  tb_frame f;
+  int cw, cs;
+  c = small_cfg(16, 2);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  wait_tx_idle();
+  cw = cycle_at(s.w_ns) + 1;
+  later = sym_after(sym_after(sym_after(s)));
+  send_section(1, s, 1, 0, 16, 187, cw);
+  send(cplane(2, 0, s.label, 0, 0, 16, next_seq(2, 0)), cw);
+  f = uplane(0, s.label, 0, 0, 16, next_seq(1, 0));
+  f.pause_beat = 5;
+  f.pause_cycles = cycle_at(later.w_ns) + 60 - cw;
+  send(f, cw);
+  $display(
+      "INFO %s packet of symbol %0d held until after the window of symbol %0d opens (cycle %0d)",
+      test_name, s.label, later.label, cycle_at(later.w_ns));
+  s = sym_after(later);
+  run_symbols(s, 3);
+
+  // the same stall across a time step
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  wait_tx_idle();
+  cw = cycle_at(s.w_ns) + 1;
+  n2 = sym(s.q + 5, 2);
+  f  = uplane(1, s.label, 1, 0, 16, next_seq(1, 1));
+  send(cplane(2, 1, s.label, 1, 0, 16, next_seq(2, 1)), cw);
+  f.pause_beat   = 3;
+  f.pause_cycles = 3600 + 200;
+  send(f, cw);
+  cs = cw + 40;
+  wait_cycle(cs - 2);
+  timeline_step(cs, n2.w_ns - HOLDOFF_NS - 2);
+  $display(
+      "INFO %s packet of symbol %0d held across a step in cycle %0d, first symbol after it %0d",
+      test_name, s.label, cs + int'(TIME_LATENCY), n2.label);
+  s = sym_after(n2);
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_DL_UNDERRUN, 2);
+endtask
+
+// Prefetch on the cycle of the previous symbol's last beat, and one cycle after it
+task t_prefetch_on_last_beat();
+  tb_cfg c_long, c_guard, c_fits;
+  tb_sym s;
+  c_long = small_cfg(152, 1);
+  c_long.set_even(6000);
+  c_long.w[W_PREFETCH_LEAD] = 300;
+  c_long.w[W_RX_LATE] = 800;
+  c_long.w[W_RX_EARLY] = 1800;
+  c_guard = c_long.copy();
+  c_guard.set_carrier(8, 1);
+  c_guard.w[W_PREFETCH_LEAD] = 304;
+  c_fits = c_long.copy();
+  c_fits.set_carrier(8, 1);
+  bring_up(c_long);
+  s = sym(enable_q, enable_i);
+  traffic_stop = 0;
+  traffic_gap = 0;
+  traffic_desc_mask = 16'h0001;
+  traffic_data_mask = 16'h0001;
+  fork
+    traffic_loop(s, cycle_at(s.w_ns) + 7 * 26880);
+    begin
+      wait_cycles(3000);
+      traffic_safe = c_guard;
+      commit_ok(c_guard);
+      wait_cycles(28000);
+      traffic_safe = c_guard;
+      commit_ok(c_long);
+      wait_cycles(28000);
+      traffic_safe = c_fits;
+      commit_ok(c_fits);
+    end
+  join
+  traffic_safe = null;
+  wait_cycles(2000);
+  read_counters();
+  expect_rules = 3'b001;
+endtask
+
+// Start above 2^62 ns and run across a symbol-number wrap
+task t_wrap_high_time();
+  tb_cfg c;
+  tb_sym s;
+  longint unsigned q;
+  bit wrapped;
+  c = small_cfg(8, 4);
+  q = (64'd1 << 62) / c.period() + 1;
+  while (((14 * q) & 16'hFFFF) < 65536 - 14 + 2) q++;
+  bring_up(c, (q - 1) * c.period() + 5000);
+  s = sym(enable_q, enable_i);
+  wrapped = 0;
+  for (int n = 0; n < 30; n++) begin
+    if (s.label < 20) wrapped = 1;
+    run_symbols(s, 1);
+  end
+  if (!wrapped) bench_error("symbol number did not wrap");
+  wait_played(s);
+  read_counters();
+endtask
+
+// Reset in mid-traffic, then an APB access and an AXIS beat in the first cycle after reset
+task t_reset_traffic();
+  tb_cfg c;
+  tb_sym s;
+  logic [31:0] v;
+  c = small_cfg(32, 4);
+  c.w[W_RX_EARLY] = 2400;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 3, 10);
+  // reset while a packet is on the wire
+  wait_cycle(cycle_at(s.w_ns) + 8);
+  wait_tx_idle();
+  send(cplane(2, 0, s.label, 0, 0, 32, next_seq(2, 0)), vif.cyc + 2);
+  send(uplane(0, s.label, 0, 0, 32, next_seq(1, 0)), vif.cyc + 2);
+  wait_cycles(12);
+  tx_queue.delete();
+  apply_reset(3);
+  // the held beat goes in the first cycle after reset, with an APB read
+  wait_cycle(rst_release - 1);
+  reg_read(A_ID, v);
+  read_counters();
+  wait_ready();
+  commit_ok(c);
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 4);
+  wait_played(s);
+  read_counters();
+endtask
+
+// Random traffic on a fixed seed
+task t_random();
+  tb_cfg c;
+  tb_sym s;
+  int unsigned prbs, layers;
+  prbs = $urandom_range(4, 24);
+  layers = $urandom_range(1, 16);
+  c = small_cfg(prbs, layers);
+  if ($urandom_range(1)) c.w[W_MTU] = 600;
+  $display("INFO %s carrier %0d PRBs, %0d layers, MTU %0d", test_name, prbs, layers, c.mtu());
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 28; n++) begin
+    int cw, gap;
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw  = cycle_at(s.w_ns) + 1;
+    gap = $urandom_range(0, 30);
+    for (int l = 0; l < int'(layers); l++) begin
+      int unsigned st, cnt, sec, kind;
+      st   = $urandom_range(0, prbs - 1);
+      cnt  = $urandom_range(1, prbs - st);
+      sec  = $urandom_range(0, 255);
+      kind = $urandom_range(0, 99);
+      if (kind < 55) begin
+        send_section(l, s, sec, st, cnt, $urandom_range(1, c.max_pkt_prbs()), cw, gap);
+      end else if (kind < 58) begin
+        // a packet sent twice with one number, then again with a new one
+        tb_frame f;
+        send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l)), cw, 0, gap);
+        f = uplane(l, s.label, sec, st, cnt, next_seq(1, l));
+        send(f, cw, 0, gap);
+        send(f, cw, 0, gap);
+        send(uplane(l, s.label, sec, st, cnt, next_seq(1, l)), cw, 0, gap);
+      end else if (kind < 60) begin
+        // two descriptors for one entry
+        send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l)), cw, 0, gap);
+        send(cplane(2, l, s.label, sec ^ 8'h40, st, cnt, next_seq(2, l)), cw, 0, gap);
+      end else if (kind < 65) begin
+        send_section(l, s, sec, st, cnt, c.max_pkt_prbs(), cw, gap, 0);
+      end else if (kind < 70) begin
+        send(uplane(l, s.label, sec, st, cnt, next_seq(1, l)), cw, 0, gap);
+      end else if (kind < 75) begin
+        send(uplane(l, s.label, sec, st, cnt, seq_next[0][l], $urandom_range(0, 1) ? 4 : -48), cw,
+             0, gap);
+        void'(next_seq(1, l));
+      end else if (kind < 80) begin
+        send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l), $urandom_range(28, 70)), cw, 0,
+             gap);
+      end else if (kind < 84) begin
+        send(cplane(2, l, (s.label + $urandom_range(2, 30)) & 16'hFFFF, sec, st, cnt, next_seq(2, l)
+             ), cw, 0, gap);
+      end else if (kind < 88) begin
+        send(cplane(2, l, (s.label - $urandom_range(1, 30)) & 16'hFFFF, sec, st, cnt, next_seq(2, l)
+             ), cw, 0, gap);
+      end else if (kind < 91) begin
+        send(cplane(
+             2, l, s.label, sec, st, cnt, (next_seq(2, l) + $urandom_range(100, 60000)) & 16'hFFFF),
+             cw, 0, gap);
+      end else if (kind < 94) begin
+        send(cplane(3, l, s.label, sec, st, cnt, next_seq(3, l)), cw, 0, gap);
+      end else if (kind < 96) begin
+        send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l), 60, 'h8100), cw, 0, gap);
+      end else if (kind < 98) begin
+        send(cplane($urandom_range(4, 9), l, s.label, sec, st, cnt, 0), cw, 0, gap);
+      end else begin
+        send(cplane(2, 16 + l, s.label, sec, st, cnt, 0), cw, 0, gap);
+        send(cplane(2, l, s.label, sec, st, 0, next_seq(2, l)), cw, 0, gap);
+      end
+    end
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+endtask
+
+// Header-only frames of 32 to 60 bytes are stored, other lengths are malformed
+task t_cplane_padding();
+  tb_cfg c;
+  tb_sym s;
+  int cw;
+  int lengths[10] = '{32, 33, 44, 59, 60, 31, 61, 64, 65, 100};
+  c = small_cfg(8, 16);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 3; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw = cycle_at(s.w_ns) + 1;
+    for (int k = 0; k < 10; k++) begin
+      int unsigned st = (k < 5) ? k : k + 4;
+      send(cplane(
+           2 + (k % 2), st, s.label, 0, 0, 8, (k < 5) ? next_seq(2 + (k % 2), st) : 0, lengths[k]),
+           cw);
+      if (k < 5 && (k % 2) == 0) send(uplane(st, s.label, 0, 0, 8, next_seq(1, st)), cw);
+    end
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+  expect_counter(C_RX_MALFORMED, 15);
+  expect_counter(C_RX_ACCEPT_C, 15);
+endtask
+
+// Play-outs back to back at the tightest spacing the check allows
+task t_back_to_back();
+  tb_cfg c, outside;
+  tb_sym s;
+  int code;
+  longint unsigned slot;
+  c = small_cfg(152, 2);
+  c.set_even(6000);
+  c.w[W_PREFETCH_LEAD] = 300;
+  c.w[W_RX_LATE] = 800;
+  c.w[W_RX_EARLY] = 1800;
+  outside = c.copy();
+  outside.w[W_PREFETCH_LEAD] = 301;
+  timeline_start(vif.cyc + 2, 64'd6_000_000_000);
+  apply_reset();
+  wait_ready();
+  commit(outside, code, slot);
+  if (code != 11)
+    bench_error($sformatf("play-out spacing one ns over the limit gave code %0d, expected 11", code
+                ));
+  commit_ok(c);
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 30, 0, 16'h0001);
+  wait_played(s);
+  read_counters();
+endtask
+
+// A committed slot-period change, symbol numbers follow floor(T / period)
+task t_period_change();
+  tb_cfg c, c2;
+  tb_sym s;
+  int until_cycle;
+  c = small_cfg(8, 2);
+  c.w[W_RX_EARLY] = 2400;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  traffic_stop = 0;
+  traffic_gap = 0;
+  traffic_desc_mask = 16'h0003;
+  traffic_data_mask = 16'h0003;
+  until_cycle = cycle_at(s.w_ns) + 3 * 21504;
+  fork
+    traffic_loop(s, cycle_at(s.w_ns) + 12000);
+    begin
+      wait_cycles(4000);
+      c2 = c.copy();
+      c2.set_even(4400);
+      commit_ok(c2);
+    end
+  join
+  // traffic again under the new period
+  begin
+    tb_sym t;
+    longint unsigned q_new;
+    q_new = last_applied_slot;
+    t = sym(q_new + 1, 0, c2);
+    wait_cycle(cycle_at(t.w_ns) - 200);
+    run_symbols(t, 16);
+    wait_played(t);
+  end
+  read_counters();
+endtask
+
+// Shadow writes and a second COMMIT while BUSY, and every check code
+task t_shadow_busy();
+  tb_cfg c, c2, bad;
+  tb_sym s;
+  logic [31:0] v;
+  int cyc_w, code;
+  longint unsigned slot;
+  c = small_cfg(8, 4);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+
+  // one refused set per rule, each keeps the active set
+  for (int rule = 1; rule <= 11; rule++) begin
+    bad = c.copy();
+    case (rule)
+      1: bad.set_carrier(8, 17);
+      2: bad.set_carrier(276, 4);
+      3: bad.w[W_MTU] = 65;
+      4: bad.w[W_SYM_OFFSET+5] = bad.w[W_SYM_OFFSET+4];
+      5: bad.w[W_PREFETCH_LEAD] = 39;
+      6: bad.w[W_RX_LATE] = 590;
+      7: bad.w[W_RX_EARLY] = 700;
+      8: bad.w[W_RX_EARLY] = 3800;
+      9: bad.w[W_UL_DEADLINE+7] = 14200;
+      10: bad.w[W_PACER_RATE] = 10;
+      11: begin
+        bad.set_even(6000);
+        bad.set_carrier(152, 2);
+        bad.w[W_PREFETCH_LEAD] = 301;
+        bad.w[W_RX_LATE] = 800;
+        bad.w[W_RX_EARLY] = 1800;
+      end
+      default: ;
+    endcase
+    commit(bad, code, slot);
+    if (code != rule) bench_error($sformatf("check rule %0d: code %0d", rule, code));
+  end
+  reg_read(A_ACTIVE, v);
+  if (v !== 32'h0010_0113) bench_error("a refused set changed the active CARRIER");
+  commit_ok(c);
+  reg_read(A_CHECK_CODE, v);
+  if (v !== 11)
+    bench_error($sformatf("CHECK_CODE %0d after a passed set, expected the last refusal 11", v));
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+
+  // commit under a running schedule, then writes while BUSY
+  wait_cycles(500);
+  c2 = c.copy();
+  c2.set_carrier(12, 4);
+  write_shadows(c2);
+  wr(A_IRQ_STATUS, IRQ_APPLIED | IRQ_REFUSED);
+  model.commit_pending = 1;
+  reg_write(A_CTRL, CTRL_ENABLE | CTRL_COMMIT, 4'hF, cyc_w);
+  busy_expected = 1;
+  reg_read(A_STATUS, v);
+  if (!v[1]) bench_error("STATUS.BUSY low right after COMMIT under a running schedule");
+  wr(A_SHADOW + 4 * W_CARRIER, 32'h0010_0010);
+  wr(A_SHADOW + 4 * W_RX_EARLY, 32'd9999);
+  wr(A_CTRL, CTRL_ENABLE | CTRL_COMMIT);
+  wr(A_CTRL, CTRL_ENABLE);
+  reg_read(A_SHADOW + 4 * W_CARRIER, v);
+  do reg_read(A_STATUS, v); while (v[1]);
+  busy_expected = 0;
+  reg_read(A_IRQ_STATUS, v);
+  if (v[1:0] !== 2'b01) bench_error($sformatf("IRQ_STATUS 0x%0x after the commit", v));
+  reg_read(A_APPLIED_SLOT, v);
+  model.apply_slot_q.push_back(v);
+  model.apply_cfg_q.push_back(c2.copy());
+  model.epoch_slot_q.push_back(v);
+  model.epoch_cfg_q.push_back(c2.copy());
+  model.commit_pending = 0;
+  cfg_active = c2.copy();
+  reg_read(A_ACTIVE + 4 * W_CARRIER, v);
+  if (v !== c2.w[W_CARRIER])
+    bench_error($sformatf("active CARRIER 0x%0x, expected the checked set", v));
+  reg_read(A_ACTIVE + 4 * W_RX_EARLY, v);
+  if (v !== c2.w[W_RX_EARLY])
+    bench_error($sformatf("active RX_EARLY %0d, expected the checked set", v));
+  wait_cycles(30000);
+  read_counters();
+endtask
+
+// Timing changeovers that break the play-out, order and slot rules in turn
+task t_timing_changeover();
+  tb_cfg c, c2, c3, c4;
+  tb_sym s;
+  c = small_cfg(80, 2);
+  c.set_even(6000);
+  c.w[W_RX_EARLY] = 1600;
+  for (int k = 0; k < 16; k++) c.w[W_UL_DEADLINE+k] = 5000;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 4);
+  c2 = c.copy();
+  c2.w[W_PLAYOUT_ADVANCE] = 5300;
+  c2.w[W_RX_EARLY] = 800;
+  commit_ok(c2);
+  wait_cycles(30000);
+  c3 = c2.copy();
+  c3.w[W_PLAYOUT_ADVANCE] = 11500;
+  commit_ok(c3);
+  wait_cycles(30000);
+  // the first symbol of the next set opens its window before its slot is clear
+  c4 = c3.copy();
+  c4.w[W_PLAYOUT_ADVANCE] = 14000;
+  c4.w[W_RX_EARLY] = 2500;
+  commit_ok(c4);
+  wait_cycles(30000);
+  s = sym(last_applied_slot + 1, 0, c4);
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+  expect_rules = 3'b111;
+endtask
+
+// DU restart and a stray sequence number far ahead
+task t_seq_restart();
+  tb_cfg c;
+  tb_sym s;
+  int cw;
+  c = small_cfg(8, 2);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  seq_next[0][0] = 100;
+  run_symbols(s, 2);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  cw = cycle_at(s.w_ns) + 1;
+  // DU restart: numbering from 0, one drop, then in sequence
+  send(cplane(2, 0, s.label, 0, 0, 8, next_seq(2, 0)), cw);
+  send(uplane(0, s.label, 0, 0, 2, 0), cw);
+  send(uplane(0, s.label, 0, 2, 2, 1), cw);
+  send(uplane(0, s.label, 0, 4, 2, 2), cw);
+  // stray number far ahead on stream 1
+  send(cplane(2, 1, s.label, 1, 0, 8, next_seq(2, 1)), cw);
+  send(uplane(1, s.label, 1, 0, 2, next_seq(1, 1)), cw);
+  send(uplane(1, s.label, 1, 2, 2, (seq_next[0][1] + 5000) & 16'hFFFF), cw);
+  send(uplane(1, s.label, 1, 2, 2, next_seq(1, 1)), cw);
+  send(uplane(1, s.label, 1, 4, 2, next_seq(1, 1)), cw);
+  send(uplane(1, s.label, 1, 6, 2, next_seq(1, 1)), cw);
+  seq_next[0][0] = 3;
+  s = sym_after(s);
+  run_symbols(s, 2);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_RX_OUT_OF_SEQ, 3);
+endtask
+
+// Whole carrier, 16 layers, a beat every clock
+task t_full_carrier();
+  tb_cfg c;
+  tb_sym s;
+  c = full_cfg(16);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 3, 0);
+  wait_played(s);
+  read_counters();
+endtask
+
+task run_test(string name);
+  case (name)
+    "top_reset_values": t_reset_values();
+    "top_normal_cp": t_normal_cp();
+    "top_unequal_offsets": t_unequal_offsets();
+    "top_layers_1_to_16": t_layers_1_to_16();
+    "top_rotation_all": t_rotation_all();
+    "top_prb274_midrow": t_prb274_midrow();
+    "top_split_mtu9000": t_split_mtu9000();
+    "top_split_mtu1500": t_split_mtu1500();
+    "top_window_edges": t_window_edges();
+    "top_missing_duplicate": t_missing_duplicate();
+    "top_layers_change": t_layers_change();
+    "top_step_receive": t_step_receive();
+    "top_step_playout": t_step_playout();
+    "top_wrap_high_time": t_wrap_high_time();
+    "top_reset_traffic": t_reset_traffic();
+    "top_random_1", "top_random_2", "top_random_3": t_random();
+    "top_cplane_padding": t_cplane_padding();
+    "top_back_to_back": t_back_to_back();
+    "top_period_change": t_period_change();
+    "top_shadow_busy": t_shadow_busy();
+    "top_timing_changeover": t_timing_changeover();
+    "top_seq_restart": t_seq_restart();
+    "top_full_carrier": t_full_carrier();
+    "top_stalled_packet_reuse": t_stalled_packet_reuse();
+    "top_prefetch_on_last_beat": t_prefetch_on_last_beat();
+    default: bench_error($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+set -u
+bin=$1
+list=$2
+out=$3
+mkdir -p "$out/logs" "$out/results"
+rm -f "$out"/results/*.txt
+
+run_one() {
+  local name=$1 seed=$2 bin=$3 out=$4
+  local log="$out/logs/$name.log"
+  timeout 600 "$bin" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  local rc=$?
+  local line
+  line=$(grep -E "^(PASS|FAIL) $name( |$)" "$log" | tail -1)
+  if [[ -z "$line" ]]; then
+    local why
+    why=$(grep -m1 -E "%Error|%Fatal|Assertion failed" "$log" | cut -c1-160)
+    line="FAIL $name no result, exit $rc: ${why:-see $log}"
+  elif [[ $line == PASS* && $rc -ne 0 ]]; then
+    line="FAIL $name exit $rc after PASS (see $log)"
+  fi
+  echo "$line" > "$out/results/$name.txt"
+}
+export -f run_one
+
+grep -v '^#' "$list" | grep -v '^$' \
+  | xargs -P 2 -L 1 bash -c 'run_one "$0" "$1" "'"$bin"'" "'"$out"'"'
+
+passed=0
+failed=0
+for name in $(grep -v '^#' "$list" | awk 'NF {print $1}'); do
+  if [[ -f "$out/results/$name.txt" ]]; then
+    line=$(cat "$out/results/$name.txt")
+  else
+    line="FAIL $name not run"
+  fi
+  echo "$line"
+  if [[ $line == PASS* ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+done
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
