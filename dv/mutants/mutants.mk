@@ -1,0 +1,13 @@
+# MUTANTS
+# Units whose own tests pass. Their rows of dv/mutants/mutants.tsv run in
+# make mutants, each against a copy of the repository under build/mutants/.
+MUTANT_UNITS   ?=
+MUTANT_TIMEOUT ?= 1800
+
+.PHONY: mutants
+
+mutants:
+	python3 dv/mutants/run.py --timeout $(MUTANT_TIMEOUT) --units $(MUTANT_UNITS)
+
+mutants-%:
+	python3 dv/mutants/run.py --timeout $(MUTANT_TIMEOUT) --units $*

@@ -1,0 +1,47 @@
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= mfh_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+SYN_DIR  := $(abspath $(dir $(DESIGN_CONFIG)))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+# SOURCES
+# make synth builds the full carrier, make pnr passes MAX_PRB=64.
+export MAX_PRB ?= 275
+
+export VERILOG_FILES ?= $(addprefix $(REPO_DIR)/,$(shell sed -e 's://.*::' -e 's:#.*::' $(REPO_DIR)/rtl/mfh_top.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
+export VERILOG_DEFINES      = -D SYNTHESIS
+export VERILOG_TOP_PARAMS   = MAX_PRB_P $(MAX_PRB)
+export SDC_FILE             = $(SYN_DIR)/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_rotators.tcl
+export ADDER_MAP_FILE         =
+export TMPDIR                 = /tmp
+
+# MACROS
+FAKERAMS = fakeram7_2048x39 fakeram7_256x32
+
+export ADDITIONAL_LEFS = $(foreach ram,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The fakeram libraries have a single corner, so both corners share them.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# The synchronized reset is timed from clock tree synthesis on, after
+# placement has buffered it.
+export PRE_CTS_TCL = $(SYN_DIR)/reset_timing.tcl
