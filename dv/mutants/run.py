@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the repository and run its unit's test."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import signal
@@ -18,6 +19,11 @@ KNOWN = ROOT / "dv" / "known_failures.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
+MAX_JOBS = 4
+
+# Cheaper C++ builds for the mutated copies. The -O1 passes to the make run by
+# Verilator and comes after the fragments' own -CFLAGS, so it wins.
+CHEAP_BUILD = ["CFG_CXXFLAGS_STD=-O1", "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
 
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
 BUILD_ERROR = re.compile(r"^%Error: Exiting due to|: error:|^%Error: Cannot find|"
@@ -70,7 +76,8 @@ def run_test(copy, target, timeout, log):
     """Run one make target in a copy; returns (status, output), status None on time-out."""
     start = time.monotonic()
     with log.open("w") as out:
-        process = subprocess.Popen(["make", "--no-print-directory", target], cwd=copy,
+        process = subprocess.Popen(["make", "--no-print-directory", target] + CHEAP_BUILD,
+                                   cwd=copy,
                                    stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
@@ -122,14 +129,19 @@ def apply_mutant(copy, row):
     return number, None
 
 
-def classify(status, output, base_failed):
+MAKE_FAILED = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?:\d+: )?([^\]]+)\] Error", re.M)
+
+
+def classify(status, output, target, base_failed):
+    """A kill needs a failing test or a stopped simulation inside the test recipe."""
     new_failures = failures(output) - base_failed
     if status is None:
         return "timeout", "wall-clock time-out"
     if new_failures:
         return "killed", "failed " + ",".join(sorted(new_failures))
-    if BUILD_ERROR.search(output):
-        return "build-error", "build failed"
+    failed_rules = set(MAKE_FAILED.findall(output))
+    if (failed_rules - {target}) or BUILD_ERROR.search(output):
+        return "build-error", "build failed: " + " ".join(sorted(failed_rules - {target}))
     if status != 0 and RUN_ERROR.search(output):
         line = next(text for text in output.splitlines() if RUN_ERROR.search(text))
         return "killed", line.strip()[:120]
@@ -144,6 +156,7 @@ def main():
     parser.add_argument("--ids", nargs="*", default=[])
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    parser.add_argument("--jobs", type=int, default=min(MAX_JOBS, os.cpu_count() or 1))
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -156,37 +169,50 @@ def main():
     known = known_failures()
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # BASELINES
-    bases = {}
-    for target in sorted({row["test"] for row in rows}):
-        ok, failed, note = baseline(target, args.timeout, known)
-        print(f"BASELINE {target} {'ok' if ok else 'FAILED'}: {note}", flush=True)
-        bases[target] = (ok, failed)
-
-    # MUTANTS
-    results = []
-    for row in rows:
-        ok, base_failed = bases[row["test"]]
+    # RUNS
+    # Baselines and mutants share one pool. A mutant's outcome is decided once
+    # the baseline of its test target is known.
+    def run_mutant(row):
         copy = WORK / row["id"]
-        if not ok:
-            outcome, note = "not-run", f"{row['test']} fails without the mutant"
+        make_copy(copy)
+        line, reason = apply_mutant(copy, row)
+        if line is None:
+            result = (None, reason, 0.0, None)
         else:
-            make_copy(copy)
-            line, reason = apply_mutant(copy, row)
-            if line is None:
-                outcome, note = "gone", reason
+            status, output, seconds = run_test(copy, row["test"], args.timeout,
+                                               WORK / f"{row['id']}.log")
+            result = (status, output, seconds, line)
+        if not args.keep:
+            subprocess.run(["rm", "-rf", str(copy)], check=True)
+        return result
+
+    targets = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        base_jobs = {target: pool.submit(baseline, target, args.timeout, known)
+                     for target in targets}
+        mutant_jobs = [(row, pool.submit(run_mutant, row)) for row in rows]
+        bases = {}
+        for target, job in base_jobs.items():
+            ok, failed, note = job.result()
+            print(f"BASELINE {target} {'ok' if ok else 'FAILED'}: {note}", flush=True)
+            bases[target] = (ok, failed)
+
+        results = []
+        for row, job in mutant_jobs:
+            status, output, seconds, line = job.result()
+            ok, base_failed = bases[row["test"]]
+            if not ok:
+                outcome, note = "not-run", f"{row['test']} fails without the mutant"
+            elif line is None:
+                outcome, note = "gone", output
             else:
-                status, output, seconds = run_test(copy, row["test"], args.timeout,
-                                                   WORK / f"{row['id']}.log")
-                outcome, note = classify(status, output, base_failed)
+                outcome, note = classify(status, output, row["test"], base_failed)
                 note += f" ({seconds:.0f} s, line {line})"
-            if not args.keep:
-                subprocess.run(["rm", "-rf", str(copy)], check=True)
-        if outcome == "survived" and row["id"] in waivers:
-            outcome, note = "waived", waivers[row["id"]]
-        results.append((row, outcome, note))
-        print(f"{outcome.upper():12} {row['id']} {row['unit']} {row['test']}: {note}",
-              flush=True)
+            if outcome == "survived" and row["id"] in waivers:
+                outcome, note = "waived", waivers[row["id"]]
+            results.append((row, outcome, note))
+            print(f"{outcome.upper():12} {row['id']} {row['unit']} {row['test']}: {note}",
+                  flush=True)
 
     with (WORK / "results.tsv").open("w") as out:
         out.write("id\tunit\tclass\toperator\ttest\toutcome\tnote\n")
