@@ -481,6 +481,10 @@ first that fails decides the outcome.
    section id, or does not contain the packet's PRB range is unmatched. A
    U-plane packet that starts below the section's next PRB is a duplicate.
 
+Checks 1 and 2 use the EtherType and MTU of the set active in the cycle of
+the frame's first beat. They are not part of a symbol's snapshot, so after a
+commit that lowers the MTU the last symbols of the old set see the new limit.
+
 The sequence state is updated by every frame that passes check 1, whatever
 checks 2, 3 and 5 decide. In sequence and out of sequence both set expected to
 ``seq + 1``. A duplicate leaves it unchanged. A packet dropped at a window edge
