@@ -58,6 +58,12 @@ include dv/tb/tb.mk
 include model/model.mk
 include syn/syn.mk
 include dv/mutants/mutants.mk
+-include formal/playout/playout_formal.mk
+
+# Proofs, outside CI
+FORMAL_TARGETS := formal-ctb $(if $(wildcard formal/playout/playout_formal.mk),formal-playout)
+
+formal: $(FORMAL_TARGETS)
 
 test:
 	@bash dv/run_tests.sh $(TEST_TARGETS)

@@ -481,7 +481,7 @@ first that fails decides the outcome.
    section id, or does not contain the packet's PRB range is unmatched. A
    U-plane packet that starts below the section's next PRB is a duplicate.
 
-Checks 1 and 2 use the EtherType and MTU of the set active in the cycle of
+Check 1 uses the EtherType and MTU of the set active in the cycle of
 the frame's first beat. They are not part of a symbol's snapshot, so after a
 commit that lowers the MTU the last symbols of the old set see the new limit.
 

@@ -60,7 +60,9 @@ Two rules keep the model independent of the design's internal latencies.
 - The model runs 16,384 cycles behind the block. A commit under a running
   schedule is resolved by reading ``APPLIED_SLOT`` once ``STATUS.BUSY``
   falls, and the model applies the new set at the slot boundary that the
-  register names.
+  register names. The EtherType and MTU of the format check are not part of
+  a symbol's snapshot, so the model switches them in the cycle ``BUSY`` was
+  seen falling, which can be several symbols before that boundary.
 - Where the specification leaves a cycle open (when the timebase sees
   ``ENABLE``, when a cleared slot turns FREE within its 16-cycle margin, how
   long a row write waits in the ingress delay line), the tests keep their
@@ -89,6 +91,12 @@ The bench checks:
 A cycle watchdog ends a hung test as a failure. A value belongs to the cycle
 during which it is held, as the specification defines, so a first beat of
 cycle ``P(n)`` is sampled at the edge that ends ``P(n)``.
+
+``rst_ni`` falls 1 ns after time zero, before the first clock edge, and the
+outputs of the first two cycles are not checked. With random initial state
+the simulator applies an asynchronous reset only at an edge of the reset net,
+so a flop behind a synchronizer that starts at 0 keeps its random value until
+the first clock edge. Every later reset is checked from its first cycle.
 
 Tests
 -----
@@ -177,6 +185,19 @@ counterexamples.
      - A changeover that puts a prefetch on or before the previous symbol's
        last beat (abandoned), and one that puts it one cycle after (played).
      - A9, B5, ``dl_prefetch_on_last_beat``
+   * - ``top_step_pending_commit``
+     - A time step while a committed set waits for its slot boundary. The
+       set must apply at the first boundary after the new alignment.
+     - concurrent requests, time step
+   * - ``top_ctrl_enable_commit``
+     - One CTRL write clearing ENABLE and setting COMMIT (the schedule stops,
+       then the set applies at once), and one setting both (the enable comes
+       first, the set applies at a later slot boundary).
+     - concurrent requests, registers
+   * - ``top_descriptor_burst``
+     - 64 descriptors in 64 consecutive cycles, then one-PRB packets back to
+       back, and descriptors each followed by their packet one cycle later.
+     - concurrent requests, one decision per cycle
    * - ``top_wrap_high_time``
      - A start time above 2^62 ns a slot before a symbol-number wrap, 30
        symbols across it.
@@ -207,48 +228,64 @@ counterexamples.
    * - ``top_full_carrier``
      - 16 layers of 275 PRBs, a beat every clock, three symbols.
      - requirement 1, zero stall
-   * - ``top_random_1`` to ``top_random_3``
+   * - ``top_random_1`` to ``top_random_5``
      - Random carrier, layer count and MTU, then 28 symbols of random
        traffic: sections in random packet sizes, missing data, bad lengths,
        repeated packets, conflicting descriptors, bad lengths of header-only
-       frames, early and late symbols, numbers far ahead, UL descriptors,
+       frames, streams and PRBs outside the snapshot, early and late symbols,
+       numbers far ahead, UL descriptors, another configured EtherType,
        foreign EtherType, unknown types, streams above 15, zero PRBs.
      - random traffic
+   * - ``top_random_commits_1``, ``top_random_commits_2``
+     - Five random sets (carrier, layer count, MTU, some refused) committed
+       under traffic that follows each slot's set.
+     - A4, commits under traffic
+   * - ``top_random_steps_1``, ``top_random_steps_2``
+     - Random carrier and layer count, eight time steps of random size
+       forward and back at random cycles between bursts of traffic.
+     - time step, random
 
 Cover points
 ------------
 
-Every test prints its outcome counts, symbols played and aborted, beats and
-first beats checked, and the slots of each offset table in which first beats
-were checked. The cover points below are read from those lines.
+Every test prints a ``COVER name count`` line for each cover point below,
+counted by the model and the APB master. The runner sums them over all
+tests and adds the result ``top_cover_points``, which fails and names the
+points that no test hit.
 
 .. list-table::
    :header-rows: 1
 
-   * - cover point
-     - tests that hit it
-   * - each of the nine ingress outcomes
-     - ``top_random_*`` (all nine), directed tests for each
-   * - first beat checked in two or more slots of the reset offset table
-       and of the unequal table
-     - ``top_normal_cp``, ``top_unequal_offsets``
-   * - every row start modulo 16 on every stream
-     - ``top_rotation_all``
-   * - layer counts 1 to 16
+   * - cover points
+     - meant to be hit by
+   * - ``outcome_RX_*``, each of the nine ingress outcomes
+     - ``top_random_*``, and a directed test for each
+   * - ``playout_layers_1`` to ``playout_layers_16``
      - ``top_layers_1_to_16``
-   * - aborted play-out
-     - ``top_step_playout``
-   * - underrun by prefetch-free causes (step, stalled MAC)
-     - ``top_step_receive``, ``top_stalled_packet_reuse``
-   * - symbol dropped by each of the order, slot and play-out rules
-     - ``top_timing_changeover``, ``top_prefetch_on_last_beat``
-   * - frame on the first and on the last cycle of a window
+   * - ``write_rotation_0`` to ``write_rotation_15``, the write rotation
+       (k_s + l) mod 16 of accepted packets
+     - ``top_rotation_all``
+   * - ``first_beats_two_slots_normal_cp_table``,
+       ``first_beats_two_slots_unequal_table``
+     - ``top_normal_cp``, ``top_unequal_offsets``
+   * - ``frame_on_window_open_cycle``, ``frame_on_window_last_cycle``,
+       ``frame_on_window_close_cycle``
      - ``top_window_edges``
-   * - symbol-number wrap
-     - ``top_wrap_high_time``
-   * - every check code
-     - ``top_shadow_busy``
-   * - ``PSLVERR`` for each cause
+   * - ``aborted_playout``, ``underrun``, ``step_forward``,
+       ``step_backward``, ``symbol_skipped_in_holdoff``
+     - ``top_step_playout``, ``top_step_receive``,
+       ``top_stalled_packet_reuse``
+   * - ``symbol_dropped_by_order_rule``, ``symbol_dropped_by_slot_rule``,
+       ``symbol_dropped_by_playout_rule``
+     - ``top_timing_changeover``, ``top_prefetch_on_last_beat``
+   * - ``symbol_number_wrap``, ``packet_ending_in_prb_274``,
+       ``slot_period_change_applied``
+     - ``top_wrap_high_time``, ``top_prb274_midrow``,
+       ``top_period_change``
+   * - ``check_code_1`` to ``check_code_11``
+     - ``top_shadow_busy``, ``top_back_to_back``
+   * - ``pslverr_unmapped``, ``pslverr_read_only``,
+       ``pslverr_shadow_while_busy``, ``pslverr_commit_while_busy``
      - ``top_reset_values``, ``top_shadow_busy``
 
 Not covered

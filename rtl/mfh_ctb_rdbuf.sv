@@ -1,42 +1,42 @@
 // Credit-counted output buffer behind the corner-turn read pipeline.
 module mfh_ctb_rdbuf #(
-  parameter int unsigned DEPTH_P = 6,  // read latency plus one
-  parameter int unsigned WIDTH_P = 513,
-  localparam int unsigned PTR_W  = (DEPTH_P > 1) ? $clog2(DEPTH_P) : 1,
-  localparam int unsigned CNT_W  = $clog2(DEPTH_P + 1)
+    parameter int unsigned DEPTH_P = 6,  // read latency plus one
+    parameter int unsigned WIDTH_P = 513,
+    localparam int unsigned PTR_W = (DEPTH_P > 1) ? $clog2(DEPTH_P) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH_P + 1)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Pipeline side
-  input  logic               reserve_i,  // request accepted, takes one credit
-  output logic               credit_o,   // a request may be accepted
-  input  logic               push_i,
-  input  logic [WIDTH_P-1:0] push_data_i,
-  input  logic [CNT_W-1:0]   in_flight_i,  // pipeline stages holding a beat
+    // Pipeline side
+    input  logic               reserve_i,    // request accepted, takes one credit
+    output logic               credit_o,     // a request may be accepted
+    input  logic               push_i,
+    input  logic [WIDTH_P-1:0] push_data_i,
+    input  logic [  CNT_W-1:0] in_flight_i,  // pipeline stages holding a beat
 
-  // Output side
-  output logic               valid_o,
-  input  logic               ready_i,
-  output logic [WIDTH_P-1:0] data_o
+    // Output side
+    output logic               valid_o,
+    input  logic               ready_i,
+    output logic [WIDTH_P-1:0] data_o
 );
 
   `include "mfh_assert.svh"
 
   // STORAGE
-  logic [WIDTH_P-1:0] mem_q[DEPTH_P];
-  logic [PTR_W-1:0]   write_ptr_q;
-  logic [PTR_W-1:0]   read_ptr_q;
-  logic [CNT_W-1:0]   fill_q;     // beats held
-  logic [CNT_W-1:0]   credits_d;  // beats held or in flight
-  logic [CNT_W-1:0]   credits_q;
+  logic [WIDTH_P-1:0] mem_q                                 [DEPTH_P];
+  logic [  PTR_W-1:0] write_ptr_q;
+  logic [  PTR_W-1:0] read_ptr_q;
+  logic [  CNT_W-1:0] fill_q;  // beats held
+  logic [  CNT_W-1:0] credits_d;  // beats held or in flight
+  logic [  CNT_W-1:0] credits_q;
   logic               credit_q;
   logic               pop;
 
-  assign pop      = valid_o && ready_i;
-  assign valid_o  = (fill_q != '0);
-  assign data_o   = mem_q[read_ptr_q];
-  assign credit_o = credit_q;
+  assign pop       = valid_o && ready_i;
+  assign valid_o   = (fill_q != '0);
+  assign data_o    = mem_q[read_ptr_q];
+  assign credit_o  = credit_q;
   assign credits_d = credits_q + CNT_W'(reserve_i && credit_o) - CNT_W'(pop);
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);

@@ -2,57 +2,57 @@
 module mfh_ctb_ring
   import mfh_pkg::*;
 #(
-  parameter int unsigned SLOTS       = DL_SLOTS,
-  parameter bit          CLEAR_P     = 1'b1,        // DL ring, played slots are cleared
-  parameter int unsigned CLEAR_WORDS = BANK_DEPTH,  // words per bank
-  localparam int unsigned CLEAR_AW   = (CLEAR_WORDS > 1) ? $clog2(CLEAR_WORDS) : 1
+    parameter int unsigned SLOTS = DL_SLOTS,
+    parameter bit CLEAR_P = 1'b1,  // DL ring, played slots are cleared
+    parameter int unsigned CLEAR_WORDS = BANK_DEPTH,  // words per bank
+    localparam int unsigned CLEAR_AW = (CLEAR_WORDS > 1) ? $clog2(CLEAR_WORDS) : 1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                            alloc_i,
-  input  logic [SYM_W-1:0]                alloc_symbol_i,
-  output logic                            alloc_ok_o,
-  output logic [1:0]                      alloc_slot_o,
-  input  logic                            advance_i,
-  input  logic [1:0]                      advance_slot_i,
-  input  logic                            release_i,
-  input  logic [1:0]                      release_slot_i,
-  input  logic                            abandon_i,
+    input  logic             alloc_i,
+    input  logic [SYM_W-1:0] alloc_symbol_i,
+    output logic             alloc_ok_o,
+    output logic [      1:0] alloc_slot_o,
+    input  logic             advance_i,
+    input  logic [      1:0] advance_slot_i,
+    input  logic             release_i,
+    input  logic [      1:0] release_slot_i,
+    input  logic             abandon_i,
 
-  output mfh_slot_state_e [SLOTS-1:0]     slot_state_o,
-  output logic [SLOTS-1:0][SYM_W-1:0]     slot_symbol_o,
-  output logic [2:0]                      abandoned_o,
-  output logic                            ready_o,
+    output mfh_slot_state_e [SLOTS-1:0]            slot_state_o,
+    output logic            [SLOTS-1:0][SYM_W-1:0] slot_symbol_o,
+    output logic            [      2:0]            abandoned_o,
+    output logic                                   ready_o,
 
-  output logic [SLOTS-1:0]                clear_o,
-  output logic [CLEAR_AW-1:0]             clear_addr_o[SLOTS]
+    output logic [   SLOTS-1:0] clear_o,
+    output logic [CLEAR_AW-1:0] clear_addr_o[SLOTS]
 );
 
   `include "mfh_assert.svh"
 
-  localparam mfh_slot_state_e FILL_STATE   = CLEAR_P ? SLOT_RECEIVING : SLOT_FILLING;
-  localparam mfh_slot_state_e DRAIN_STATE  = CLEAR_P ? SLOT_PLAYING : SLOT_FULL;
+  localparam mfh_slot_state_e FILL_STATE = CLEAR_P ? SLOT_RECEIVING : SLOT_FILLING;
+  localparam mfh_slot_state_e DRAIN_STATE = CLEAR_P ? SLOT_PLAYING : SLOT_FULL;
   localparam mfh_slot_state_e RETIRE_STATE = CLEAR_P ? SLOT_CLEAR : SLOT_FREE;
-  localparam mfh_slot_state_e RESET_STATE  = CLEAR_P ? SLOT_CLEAR : SLOT_FREE;
+  localparam mfh_slot_state_e RESET_STATE = CLEAR_P ? SLOT_CLEAR : SLOT_FREE;
   localparam logic [CLEAR_AW-1:0] LAST_WORD = CLEAR_AW'(CLEAR_WORDS - 1);
 
   // STATE
-  mfh_slot_state_e [SLOTS-1:0]    state_d;
-  mfh_slot_state_e [SLOTS-1:0]    state_q;
-  logic [SLOTS-1:0][SYM_W-1:0]    symbol_d;
-  logic [SLOTS-1:0][SYM_W-1:0]    symbol_q;
-  logic [CLEAR_AW-1:0]            clear_count_d[SLOTS];
-  logic [CLEAR_AW-1:0]            clear_count_q[SLOTS];
-  logic [1:0]                     pointer_d;
-  logic [1:0]                     pointer_q;
-  logic                           ready_d;
-  logic                           ready_q;
+  mfh_slot_state_e [   SLOTS-1:0]            state_d;
+  mfh_slot_state_e [   SLOTS-1:0]            state_q;
+  logic            [   SLOTS-1:0][SYM_W-1:0] symbol_d;
+  logic            [   SLOTS-1:0][SYM_W-1:0] symbol_q;
+  logic            [CLEAR_AW-1:0]            clear_count_d[SLOTS];
+  logic            [CLEAR_AW-1:0]            clear_count_q[SLOTS];
+  logic            [         1:0]            pointer_d;
+  logic            [         1:0]            pointer_q;
+  logic                                      ready_d;
+  logic                                      ready_q;
 
   // ALLOCATION
   // An abandon empties the ring, so an allocation in the same cycle is
   // refused. Nothing is allocated before ready_o.
-  logic pointer_free;
+  logic                                      pointer_free;
 
   assign pointer_free = (pointer_q < 2'(SLOTS)) && (state_q[pointer_q] == SLOT_FREE);
   assign alloc_ok_o   = alloc_i && !abandon_i && ready_q && pointer_free;
@@ -67,7 +67,7 @@ module mfh_ctb_ring
 
   // NEXT STATE
   logic [SLOTS-1:0] occupied;
-  logic [2:0]       abandon_count;
+  logic [      2:0] abandon_count;
 
   always_comb begin
     abandon_count = '0;
@@ -158,15 +158,17 @@ module mfh_ctb_ring
     logic [3:0] owner;
 
     // One owner per slot: producer, consumer, clear engine or nobody
-    assign owner = {state_q[slot] == FILL_STATE,
-                    state_q[slot] == DRAIN_STATE,
-                    CLEAR_P && (state_q[slot] == SLOT_CLEAR),
-                    state_q[slot] == SLOT_FREE};
+    assign owner = {
+      state_q[slot] == FILL_STATE,
+      state_q[slot] == DRAIN_STATE,
+      CLEAR_P && (state_q[slot] == SLOT_CLEAR),
+      state_q[slot] == SLOT_FREE
+    };
 
     `MFH_ASSERT(OneOwner, $onehot(owner), clk_i, rst_ni)
     `MFH_ASSERT(ClearCountInRange, 32'(clear_count_q[slot]) < CLEAR_WORDS, clk_i, rst_ni)
-    `MFH_ASSERT(ClearCountIdle, (state_q[slot] == SLOT_CLEAR) || (clear_count_q[slot] == '0),
-                clk_i, rst_ni)
+    `MFH_ASSERT(ClearCountIdle, (state_q[slot] == SLOT_CLEAR) || (clear_count_q[slot] == '0), clk_i,
+                rst_ni)
   end
 
 endmodule

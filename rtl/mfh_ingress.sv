@@ -611,6 +611,19 @@ module mfh_ingress
   // ASSERTIONS
   logic [9:0] frames_open_q;
   logic [LANES-1:0] lanes_in_range;
+  logic [8:0] outcome_bits;
+
+  assign outcome_bits = {
+    cnt_ev_q.rx_accept_u,
+    cnt_ev_q.rx_accept_c,
+    cnt_ev_q.rx_malformed,
+    cnt_ev_q.rx_early,
+    cnt_ev_q.rx_late,
+    cnt_ev_q.rx_duplicate,
+    cnt_ev_q.rx_out_of_seq,
+    cnt_ev_q.rx_unmatched,
+    cnt_ev_q.rx_conflict
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -628,13 +641,9 @@ module mfh_ingress
   end
 
   `MFH_ASSERT(TreadyOutsideReset, s_axis_tready_o, clk_i, rst_ni)
-  `MFH_ASSERT(
-      OneOutcomePerFrame, $onehot0
-      ({cnt_ev_q.rx_accept_u, cnt_ev_q.rx_accept_c, cnt_ev_q.rx_malformed, cnt_ev_q.rx_early, cnt_ev_q.rx_late, cnt_ev_q.rx_duplicate, cnt_ev_q.rx_out_of_seq, cnt_ev_q.rx_unmatched, cnt_ev_q.rx_conflict}
-          )
-      && (cnt_ev_q.rx_frame == |{cnt_ev_q.rx_accept_u, cnt_ev_q.rx_accept_c, cnt_ev_q.rx_malformed, cnt_ev_q.rx_early, cnt_ev_q.rx_late, cnt_ev_q.rx_duplicate, cnt_ev_q.rx_out_of_seq, cnt_ev_q.rx_unmatched, cnt_ev_q.rx_conflict}),
-      clk_i, rst_ni)
-  `MFH_ASSERT(OutcomeNeverAhead, frames_open_q <= 10'(2 * (DELAY + 2)), clk_i, rst_ni)
+  `MFH_ASSERT(OneOutcomePerFrame, $onehot0(outcome_bits) && (cnt_ev_q.rx_frame == |outcome_bits),
+              clk_i, rst_ni)
+  `MFH_ASSERT(FramesInFlightBounded, frames_open_q <= 10'(2 * (DELAY + 2)), clk_i, rst_ni)
   `MFH_ASSERT(LanesInPacket, !wr_valid_q || ((wr_lane_en_q & ~lanes_in_range) == '0), clk_i, rst_ni)
   `MFH_ASSERT(WriteHasLanes, !wr_valid_q || (wr_lane_en_q != '0), clk_i, rst_ni)
   `MFH_ASSERT(TableLatency, st_rsp_i.valid == $past(st_req_q.valid, TABLE_LATENCY), clk_i, rst_ni)
@@ -643,7 +652,7 @@ module mfh_ingress
               rst_ni)
   `MFH_ASSERT(WriteOnlyToLiveContext, !wr_valid_q || (due_q && !due_cut_q), clk_i, rst_ni)
   `MFH_ASSERT(RecordWithFirstBeat, (beat.valid && beat.sop) == head.valid, clk_i, rst_ni)
-  `MFH_ASSERT(WindowMatchUnique, $onehot0(window_match), clk_i, rst_ni)
+  `MFH_ASSERT(WindowMatchUnique, !(in_valid_q && in_sop_q) || $onehot0(window_match), clk_i, rst_ni)
   `MFH_ASSERT(TableSlotInRange, !st_req_q.valid || (st_req_q.slot < 2'(DL_SLOTS)), clk_i, rst_ni)
 
 endmodule

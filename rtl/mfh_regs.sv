@@ -110,7 +110,7 @@ module mfh_regs
     cfg.mtu                = MTU_W'(MAX_MTU);
     cfg.ethertype          = ETYPE_DEFAULT;
     for (int s = 0; s < LAYERS; s++) begin
-      cfg.ul_deadline_ns[s] = 32'd200000;
+      cfg.ul_deadline_ns[s] = 32'd50000;
     end
     cfg.pacer_rate     = 16'd625;
     cfg.pacer_overhead = 8'd24;

@@ -1,13 +1,13 @@
 // Log-depth lane rotator built from 2:1 multiplexer stages.
 module mfh_rotator #(
-  parameter int unsigned LANES_P = 16,
-  parameter int unsigned LANE_W  = 32,
-  parameter bit          LEFT    = 1'b1,  // lane i moves to lane i + shift, else i - shift
-  localparam int unsigned SHIFT_W = $clog2(LANES_P)
+    parameter int unsigned LANES_P = 16,
+    parameter int unsigned LANE_W = 32,
+    parameter bit LEFT = 1'b1,  // lane i moves to lane i + shift, else i - shift
+    localparam int unsigned SHIFT_W = $clog2(LANES_P)
 ) (
-  input  logic [LANES_P-1:0][LANE_W-1:0] data_i,
-  input  logic [SHIFT_W-1:0]             shift_i,
-  output logic [LANES_P-1:0][LANE_W-1:0] data_o
+    input  logic [LANES_P-1:0][LANE_W-1:0] data_i,
+    input  logic [SHIFT_W-1:0]             shift_i,
+    output logic [LANES_P-1:0][LANE_W-1:0] data_o
 );
 
   `include "mfh_assert.svh"

@@ -99,8 +99,8 @@ module mfh_sect_table
   assign req_index = {st_req_i.slot, req_entry};
   assign req_live = ctx_q[st_req_i.slot].valid && (ctx_q[st_req_i.slot].symbol == st_req_i.symbol);
 
-  // UL C-plane descriptors are answered as stored but not kept, because the
-  // UL contexts are not built yet.
+  // A UL C-plane descriptor is answered as stored but is not kept, since the
+  // table holds no UL contexts.
   assign store = st_req_i.valid && st_req_i.cplane && !st_req_i.ul && req_live
       && !entry_valid_q[st_req_i.slot][req_entry];
   assign ram_en = st_req_i.valid && !st_req_i.ul && (store || !st_req_i.cplane);

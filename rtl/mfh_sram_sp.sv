@@ -1,22 +1,22 @@
 // Single-port RAM with one cycle of read latency.
 module mfh_sram_sp #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned AW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             en_i,
-  input  logic             we_i,
-  input  logic [AW-1:0]    addr_i,
-  input  logic [WIDTH-1:0] wdata_i,
-  output logic [WIDTH-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             en_i,
+    input  logic             we_i,
+    input  logic [   AW-1:0] addr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    output logic [WIDTH-1:0] rdata_o
 );
 
   `include "mfh_assert.svh"
 
 `ifdef SYNTHESIS
 `ifndef FORMAL
-`define MFH_SRAM_SP_MACROS
+  `define MFH_SRAM_SP_MACROS
 `endif
 `endif
 
@@ -25,20 +25,20 @@ module mfh_sram_sp #(
   // MACRO TILING
   // Up to 1,024 words of 32 bits use fakeram7_256x32, anything larger
   // fakeram7_2048x39. Neither macro has a write mask.
-  localparam bit          SMALL   = (WIDTH <= 32) && (DEPTH <= 1024);
+  localparam bit SMALL = (WIDTH <= 32) && (DEPTH <= 1024);
   localparam int unsigned MACRO_D = SMALL ? 256 : 2048;
   localparam int unsigned MACRO_W = SMALL ? 32 : 39;
   localparam int unsigned MACRO_AW = $clog2(MACRO_D);
-  localparam int unsigned ROWS    = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam int unsigned COLS    = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned ROW_W   = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned PAD_W   = COLS * MACRO_W;
+  localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * MACRO_W;
 
-  logic [MACRO_AW-1:0]             macro_addr;
-  logic [ROW_W-1:0]                row_sel;
-  logic [ROW_W-1:0]                row_sel_q;
-  logic [PAD_W-1:0]                wdata_pad;
-  logic [ROWS-1:0][PAD_W-1:0]      rdata_pad;
+  logic [MACRO_AW-1:0]            macro_addr;
+  logic [   ROW_W-1:0]            row_sel;
+  logic [   ROW_W-1:0]            row_sel_q;
+  logic [   PAD_W-1:0]            wdata_pad;
+  logic [    ROWS-1:0][PAD_W-1:0] rdata_pad;
 
   assign macro_addr = MACRO_AW'(addr_i);
   assign wdata_pad  = PAD_W'(wdata_i);
@@ -65,21 +65,21 @@ module mfh_sram_sp #(
     for (genvar col = 0; col < COLS; col++) begin : g_col
       if (SMALL) begin : g_256x32
         fakeram7_256x32 u_macro (
-          .clk    (clk_i),
-          .ce_in  (macro_en),
-          .we_in  (we_i),
-          .addr_in(macro_addr),
-          .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
-          .rd_out (rdata_pad[row][col*MACRO_W+:MACRO_W])
+            .clk    (clk_i),
+            .ce_in  (macro_en),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_pad[row][col*MACRO_W+:MACRO_W])
         );
       end else begin : g_2048x39
         fakeram7_2048x39 u_macro (
-          .clk    (clk_i),
-          .ce_in  (macro_en),
-          .we_in  (we_i),
-          .addr_in(macro_addr),
-          .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
-          .rd_out (rdata_pad[row][col*MACRO_W+:MACRO_W])
+            .clk    (clk_i),
+            .ce_in  (macro_en),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_pad[row][col*MACRO_W+:MACRO_W])
         );
       end
     end

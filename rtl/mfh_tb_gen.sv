@@ -37,7 +37,7 @@ module mfh_tb_gen
   localparam int unsigned PLAYOUT = 3;
   localparam int unsigned INSTANTS = 4;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     GEN_IDLE,
     GEN_DELTA,
     GEN_SUM_LOW,
@@ -48,6 +48,7 @@ module mfh_tb_gen
     GEN_BASE_HIGH,
     GEN_SETTLE,
     GEN_SLOT,
+    GEN_FIND,
     GEN_LOAD,
     GEN_START_HIGH,
     GEN_INSTANT_LOW,
@@ -65,6 +66,8 @@ module mfh_tb_gen
   logic holdoff_q;
   logic report_first_q;  // report the first scheduled slot after enable
   logic realign_q;  // period change: ceil division, then apply
+  logic find_q;  // skip the symbols of the first slot that start too early
+  logic [DELTA_W+1:0] align_offset_q;  // added to T_a before the division
   logic [DELTA_W-1:0] period_less_one_q;
   logic [TIME_W-1:0] dividend_q;
   logic [DELTA_W-1:0] divisor_q;
@@ -85,20 +88,27 @@ module mfh_tb_gen
   logic [INSTANTS-1:0][TIME_W:0] instant_q;  // sign bit on top
   logic [INSTANTS-1:0] borrow_q;
 
-  // Previous scheduled symbol, for the order rule
+  // Previous scheduled symbol, for the order rule: W, C, F, P and S
+  localparam int unsigned ORDERED = INSTANTS + 1;
+  localparam int unsigned START = INSTANTS;
   logic have_prev_q;
-  logic [TIME_W-1:0] prev_open_q;
-  logic [TIME_W-1:0] prev_playout_q;
+  logic [ORDERED-1:0][TIME_W-1:0] prev_q;
+  logic [ORDERED-1:0][TIME_W:0] current;  // sign bit on top
 
-  // Split compares: high less, high equal, low less
+  // Split compares against T_a and T_a + STEP_HOLDOFF_NS: high less, high
+  // equal, low less
   localparam int unsigned CMP_ALIGN = 0;
   localparam int unsigned CMP_HOLDOFF = 1;
-  localparam int unsigned CMP_PREV_OPEN = 2;
-  localparam int unsigned CMP_PREV_PLAYOUT = 3;
-  localparam int unsigned COMPARES = 4;
+  localparam int unsigned COMPARES = 2;
   logic         [  COMPARES-1:0] high_less_q;
   logic         [  COMPARES-1:0] high_equal_q;
   logic         [  COMPARES-1:0] low_less_q;
+
+  // Split compares against the previous symbol: high less, high equal, low
+  // at or below
+  logic         [   ORDERED-1:0] order_high_less_q;
+  logic         [   ORDERED-1:0] order_high_equal_q;
+  logic         [   ORDERED-1:0] order_low_at_or_below_q;
 
   // Outputs
   logic                          wr_q;
@@ -141,6 +151,7 @@ module mfh_tb_gen
 
   // DECISION
   logic [COMPARES-1:0] less;
+  logic [ ORDERED-1:0] at_or_before;
   logic                open_negative;
   logic                before_align;
   logic                before_holdoff;
@@ -153,9 +164,16 @@ module mfh_tb_gen
   assign less = high_less_q | (high_equal_q & low_less_q);
   assign before_align = open_negative | less[CMP_ALIGN];
   assign before_holdoff = open_negative | less[CMP_HOLDOFF];
-  assign out_of_order   = have_prev_q & (open_negative | less[CMP_PREV_OPEN] |
-                                         less[CMP_PREV_PLAYOUT]);
+  assign at_or_before = order_high_less_q | (order_high_equal_q & order_low_at_or_below_q);
+  assign out_of_order = have_prev_q & (at_or_before != '0 || open_negative);
   assign decide = (state_q == GEN_DECIDE) & ~stop_i & ~start_i;
+
+  always_comb begin
+    for (int k = 0; k < INSTANTS; k++) begin
+      current[k] = instant_q[k];
+    end
+    current[START] = {1'b0, start_q};
+  end
 
   always_comb begin
     schedule = 1'b0;
@@ -197,10 +215,11 @@ module mfh_tb_gen
           end else if (cfg_pending_valid_i) begin
             state_d = GEN_SETTLE;
           end else begin
-            state_d = GEN_LOAD;
+            state_d = find_q ? GEN_FIND : GEN_LOAD;
           end
         end
       end
+      GEN_FIND:         if (!pass_over) state_d = GEN_LOAD;
       GEN_LOAD:         if (!full_i) state_d = GEN_START_HIGH;
       GEN_START_HIGH:   state_d = GEN_INSTANT_LOW;
       GEN_INSTANT_LOW:  state_d = GEN_INSTANT_HIGH;
@@ -227,60 +246,75 @@ module mfh_tb_gen
   // ALIGNMENT AND SLOT DATAPATH
   // Alignment divides T_a + PLAYOUT_ADVANCE + RX_EARLY by the slot period, so
   // the walk starts in the slot of the first symbol whose window opens at or
-  // after T_a. A period change divides T_b + period - 1 instead (a ceiling).
+  // after T_a. An enable adds STEP_HOLDOFF_NS as well, because nothing before
+  // the holdoff is counted then. Symbols of that slot whose offset is below
+  // the remainder are passed over at one per cycle. A period change divides
+  // T_b + period - 1 instead (a ceiling).
   logic [HALF_W:0] sum_low;
   logic [HALF_W:0] holdoff_low;
 
   assign sum_low = realign_q ?
       {1'b0, slot_start_q[HALF_W-1:0]} + {1'b0, period_less_one_q} :
-      {1'b0, align_time_q[HALF_W-1:0]} + {1'b0, delta_q[OPEN][HALF_W-1:0]};
+      {1'b0, align_time_q[HALF_W-1:0]} + {1'b0, align_offset_q[HALF_W-1:0]};
   assign holdoff_low = {1'b0, align_time_q[HALF_W-1:0]} + (HALF_W + 1)'(STEP_HOLDOFF_NS);
 
   logic [HALF_W:0] base_low;
+  logic            pass_over;
+
+  // Still passing over symbols that start before the aligned time
+  assign pass_over = (index_q != SYM_IDX_W'(LAST_INDEX)) &&
+                       (cfg_active_i.sym_offset_ns[index_q] < remainder);
 
   assign base_low = {1'b0, dividend_q[HALF_W-1:0]} - {1'b0, remainder};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      align_time_q      <= '0;
-      holdoff_time_q    <= '0;
-      count_skips_q     <= 1'b0;
-      holdoff_q         <= 1'b0;
-      realign_q         <= 1'b0;
-      period_less_one_q <= '0;
-      dividend_q        <= '0;
-      divisor_q         <= '0;
-      sum_carry_q       <= 1'b0;
-      holdoff_carry_q   <= 1'b0;
-      slot_start_q      <= '0;
-      next_slot_start_q <= '0;
-      slot_num_q        <= '0;
-      index_q           <= '0;
-      symbol_q          <= '0;
-      sym_cfg_q         <= '0;
-      delta_q           <= '0;
-      start_q           <= '0;
-      start_carry_q     <= 1'b0;
-      next_carry_q      <= 1'b0;
-      instant_q         <= '0;
-      borrow_q          <= '0;
-      have_prev_q       <= 1'b0;
-      prev_open_q       <= '0;
-      prev_playout_q    <= '0;
-      high_less_q       <= '0;
-      high_equal_q      <= '0;
-      low_less_q        <= '0;
+      align_time_q            <= '0;
+      holdoff_time_q          <= '0;
+      count_skips_q           <= 1'b0;
+      holdoff_q               <= 1'b0;
+      realign_q               <= 1'b0;
+      find_q                  <= 1'b0;
+      align_offset_q          <= '0;
+      period_less_one_q       <= '0;
+      dividend_q              <= '0;
+      divisor_q               <= '0;
+      sum_carry_q             <= 1'b0;
+      holdoff_carry_q         <= 1'b0;
+      slot_start_q            <= '0;
+      next_slot_start_q       <= '0;
+      slot_num_q              <= '0;
+      index_q                 <= '0;
+      symbol_q                <= '0;
+      sym_cfg_q               <= '0;
+      delta_q                 <= '0;
+      start_q                 <= '0;
+      start_carry_q           <= 1'b0;
+      next_carry_q            <= 1'b0;
+      instant_q               <= '0;
+      borrow_q                <= '0;
+      have_prev_q             <= 1'b0;
+      prev_q                  <= '0;
+      high_less_q             <= '0;
+      high_equal_q            <= '0;
+      low_less_q              <= '0;
+      order_high_less_q       <= '0;
+      order_high_equal_q      <= '0;
+      order_low_at_or_below_q <= '0;
     end else if (start_i) begin
       align_time_q  <= start_time_i;
       count_skips_q <= start_step_i;
       holdoff_q     <= 1'b1;
       realign_q     <= 1'b0;
+      find_q        <= 1'b1;
       have_prev_q   <= 1'b0;
     end else begin
       unique case (state_q)
         GEN_DELTA: begin
-          delta_q   <= delta;
+          delta_q <= delta;
           divisor_q <= cfg_active_i.slot_period_ns;
+          align_offset_q <= {1'b0, delta[OPEN]} +
+                            (count_skips_q ? '0 : (DELTA_W + 2)'(STEP_HOLDOFF_NS));
         end
 
         GEN_SUM_LOW: begin
@@ -295,7 +329,7 @@ module mfh_tb_gen
             dividend_q[TIME_W-1:HALF_W] <= slot_start_q[TIME_W-1:HALF_W] + HALF_W'(sum_carry_q);
           end else begin
             dividend_q[TIME_W-1:HALF_W] <= align_time_q[TIME_W-1:HALF_W] +
-                                           HALF_W'(delta_q[OPEN][DELTA_W]) +
+                                           HALF_W'(align_offset_q[DELTA_W+1:DELTA_W]) +
                                            HALF_W'(sum_carry_q);
           end
           holdoff_time_q[TIME_W-1:HALF_W] <= align_time_q[TIME_W-1:HALF_W] +
@@ -321,8 +355,18 @@ module mfh_tb_gen
         GEN_SLOT: begin
           if (!full_i && cfg_pending_valid_i && pending_new_period) begin
             realign_q         <= 1'b1;
+            find_q            <= 1'b0;
             divisor_q         <= pending_period_i;
             period_less_one_q <= pending_period_i - 1'b1;
+          end
+        end
+
+        GEN_FIND: begin
+          if (pass_over) begin
+            index_q  <= index_q + 1'b1;
+            symbol_q <= symbol_q + 1'b1;
+          end else begin
+            find_q <= 1'b0;
           end
         end
 
@@ -370,26 +414,21 @@ module mfh_tb_gen
           high_equal_q[CMP_HOLDOFF] <=
               instant_q[OPEN][TIME_W-1:HALF_W] == holdoff_time_q[TIME_W-1:HALF_W];
           low_less_q[CMP_HOLDOFF] <= instant_q[OPEN][HALF_W-1:0] < holdoff_time_q[HALF_W-1:0];
-          high_less_q[CMP_PREV_OPEN] <=
-              instant_q[OPEN][TIME_W-1:HALF_W] < prev_open_q[TIME_W-1:HALF_W];
-          high_equal_q[CMP_PREV_OPEN] <=
-              instant_q[OPEN][TIME_W-1:HALF_W] == prev_open_q[TIME_W-1:HALF_W];
-          low_less_q[CMP_PREV_OPEN] <= instant_q[OPEN][HALF_W-1:0] < prev_open_q[HALF_W-1:0];
-          high_less_q[CMP_PREV_PLAYOUT] <=
-              instant_q[PLAYOUT][TIME_W-1:HALF_W] < prev_playout_q[TIME_W-1:HALF_W];
-          high_equal_q[CMP_PREV_PLAYOUT] <=
-              instant_q[PLAYOUT][TIME_W-1:HALF_W] == prev_playout_q[TIME_W-1:HALF_W];
-          low_less_q[CMP_PREV_PLAYOUT] <=
-              instant_q[PLAYOUT][HALF_W-1:0] < prev_playout_q[HALF_W-1:0];
+          for (int k = 0; k < ORDERED; k++) begin
+            order_high_less_q[k] <= current[k][TIME_W-1:HALF_W] < prev_q[k][TIME_W-1:HALF_W];
+            order_high_equal_q[k] <= current[k][TIME_W-1:HALF_W] == prev_q[k][TIME_W-1:HALF_W];
+            order_low_at_or_below_q[k] <= current[k][HALF_W-1:0] <= prev_q[k][HALF_W-1:0];
+          end
         end
 
         GEN_DECIDE: begin
           if (!stop_i) begin
             if (schedule) begin
-              holdoff_q      <= 1'b0;
-              have_prev_q    <= 1'b1;
-              prev_open_q    <= instant_q[OPEN][TIME_W-1:0];
-              prev_playout_q <= instant_q[PLAYOUT][TIME_W-1:0];
+              holdoff_q   <= 1'b0;
+              have_prev_q <= 1'b1;
+              for (int k = 0; k < ORDERED; k++) begin
+                prev_q[k] <= current[k][TIME_W-1:0];
+              end
             end
             symbol_q <= symbol_q + 1'b1;
             if (index_q == SYM_IDX_W'(LAST_INDEX)) begin

@@ -81,7 +81,7 @@
 #define MFH_UL_TX_OPEN_RESET       0u
 #define MFH_PACER_RATE_RESET       625u
 #define MFH_PACER_OVERHEAD_RESET   24u
-#define MFH_UL_DEADLINE_RESET      200000u
+#define MFH_UL_DEADLINE_RESET      50000u
 #define MFH_MAX_PKT_PRBS_RESET     187u
 
 /* 30 kHz normal cyclic prefix, whole ns from the slot start */

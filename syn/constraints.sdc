@@ -15,12 +15,11 @@ set_output_delay -clock clk -min 0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
-# RESET PINS
+# RESET
 # Before placement the synchronized reset is one unbuffered net to every flop,
-# so its recovery and removal checks would only report that net's fanout.
-# They are left out here and restored by reset_timing.tcl before clock tree
-# synthesis. Data pins are timed in every stage.
-set reset_pins [all_registers -async_pins]
-if { [llength $reset_pins] > 0 } {
-  set_false_path -to $reset_pins
-}
+# so paths launched by the reset synchronizer (or by rst_ni where a unit is
+# built alone) only report that net's fanout. They are left out here and
+# restored by reset_timing.tcl before clock tree synthesis, once placement has
+# buffered the net.
+set reset_sources [concat [get_cells -quiet u_rst_sync*] [get_ports rst_ni]]
+set_false_path -from $reset_sources

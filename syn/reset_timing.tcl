@@ -1,5 +1,2 @@
 # Time the synchronized reset again now that placement has buffered it.
-set reset_pins [all_registers -async_pins]
-if { [llength $reset_pins] > 0 } {
-  unset_path_exceptions -to $reset_pins
-}
+unset_path_exceptions -from [concat [get_cells -quiet u_rst_sync*] [get_ports rst_ni]]

@@ -1,4 +1,3 @@
-# Corner-turn buffer unit tests and proofs. Included from the top Makefile.
 
 CTB_BUILD   := build/ctb
 CTB_RTL     := rtl/mfh_pkg.sv rtl/mfh_rotator.sv rtl/mfh_ctb_addr.sv rtl/mfh_sram_sp.sv \
@@ -42,10 +41,10 @@ TEST_TARGETS += test-ctb
 # DL element proof is bounded, its depth is set in ctb_dl_noloss.sby.
 formal-ctb:
 	mkdir -p $(CTB_BUILD)/formal
-	for task in $(CTB_FORMAL_ADDR); do \
-	  TMPDIR=/tmp sby -f -d $(CTB_BUILD)/formal/addr_$$task formal/ctb/ctb_addr.sby $$task || exit 1; \
+	cd formal/ctb && for task in $(CTB_FORMAL_ADDR); do \
+	  TMPDIR=/tmp sby -f -d ../../$(CTB_BUILD)/formal/addr_$$task ctb_addr.sby $$task || exit 1; \
 	done
-	TMPDIR=/tmp sby -f -d $(CTB_BUILD)/formal/noloss formal/ctb/ctb_dl_noloss.sby bmc
+	cd formal/ctb && TMPDIR=/tmp sby -f -d ../../$(CTB_BUILD)/formal/noloss ctb_dl_noloss.sby bmc
 
 # Lint and elaboration of the buffer alone, for each shipped configuration
 CTB_MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib; \

@@ -1,4 +1,3 @@
-// Cycle model of one corner-turn buffer, written from its port specification.
 package ctb_model_pkg;
 
   import mfh_pkg::*;
@@ -11,12 +10,12 @@ package ctb_model_pkg;
   typedef re_t lanes_t[MODEL_LANES];
 
   typedef struct {
-    longint     cycle;
-    int         slot;
-    int         layer;
-    int         k;
+    longint                 cycle;
+    int                     slot;
+    int                     layer;
+    int                     k;
     logic [MODEL_LANES-1:0] lane_en;
-    lanes_t     data;
+    lanes_t                 data;
   } access_t;
 
   typedef struct {
@@ -27,25 +26,25 @@ package ctb_model_pkg;
   } beat_t;
 
   class ctb_model;
-    int  slots;
-    bit  dl;  // row writes, column reads, clear engine
-    int  max_k;
-    int  clear_cycles;
+    int slots;
+    bit dl;  // row writes, column reads, clear engine
+    int max_k;
+    int clear_cycles;
 
     mfh_slot_state_e state[4];
     logic [SYM_W-1:0] symbol[4];
-    int  clear_count[4];
-    int  pointer;
-    bit  ready;
+    int clear_count[4];
+    int pointer;
+    bit ready;
 
     // Element store and whether the element holds a value this model knows
     re_t mem[][][];
-    bit  known[][][];
+    bit known[][][];
 
     access_t writes[$];
     access_t reads[$];
-    beat_t   expected[$];
-    longint  cycle;
+    beat_t expected[$];
+    longint cycle;
 
     // Statistics
     longint writes_landed;
@@ -58,8 +57,8 @@ package ctb_model_pkg;
       this.dl           = dl;
       this.max_k        = max_k;
       this.clear_cycles = clear_cycles;
-      mem   = new[slots];
-      known = new[slots];
+      mem               = new[slots];
+      known             = new[slots];
       for (int s = 0; s < slots; s++) begin
         mem[s]   = new[MODEL_LANES];
         known[s] = new[MODEL_LANES];
@@ -104,8 +103,7 @@ package ctb_model_pkg;
 
     function void forget_all();
       for (int s = 0; s < slots; s++)
-        for (int l = 0; l < MODEL_LANES; l++)
-          for (int k = 0; k < max_k; k++) known[s][l][k] = 0;
+      for (int l = 0; l < MODEL_LANES; l++) for (int k = 0; k < max_k; k++) known[s][l][k] = 0;
     endfunction
 
     function void zero_slot(int s);
@@ -160,7 +158,7 @@ package ctb_model_pkg;
         int k;
         l = dl ? lane : r.layer;
         k = dl ? r.k : r.k + lane;
-        beat.data[lane]  = '0;
+        beat.data[lane] = '0;
         beat.known[lane] = 1;
         if (discard || k < 0 || k >= max_k) beat.data[lane] = '0;
         else if (known[r.slot][l][k]) beat.data[lane] = mem[r.slot][l][k];
@@ -171,8 +169,8 @@ package ctb_model_pkg;
 
     // ONE CLOCK EDGE
     function void step(bit alloc, logic [SYM_W-1:0] alloc_symbol, bit advance, int advance_slot,
-                       bit release_slot_valid, int release_slot, bit abandon,
-                       bit wr_valid, access_t wr, bit rd_accept, access_t rd);
+                       bit release_slot_valid, int release_slot, bit abandon, bit wr_valid,
+                       access_t wr, bit rd_accept, access_t rd);
       mfh_slot_state_e next[4];
       bit grant;
       bit allocated;

@@ -1,22 +1,21 @@
-// Unit testbench of the corner-turn buffer against its own cycle model.
 module tb_ctb;
 
   import mfh_pkg::*;
   import ctb_model_pkg::*;
 
-  parameter bit          WRITE_ROWS = 1'b1;
-  parameter int          SLOTS      = WRITE_ROWS ? DL_SLOTS : UL_SLOTS;
-  parameter int unsigned SEED       = 1;
-  parameter longint      WATCHDOG   = 6_000_000;  // cycles
-  parameter int          RANDOM_CYCLES = 120_000;
+  parameter bit WRITE_ROWS = 1'b1;
+  parameter int SLOTS = WRITE_ROWS ? DL_SLOTS : UL_SLOTS;
+  parameter int unsigned SEED = 1;
+  parameter longint WATCHDOG = 6_000_000;  // cycles
+  parameter int RANDOM_CYCLES = 120_000;
 
-  localparam int K_FULL   = MAX_K;
-  localparam int DEPTH    = BANK_DEPTH;
-  localparam int RD_LAT   = 5;
+  localparam int K_FULL = MAX_K;
+  localparam int DEPTH = BANK_DEPTH;
+  localparam int RD_LAT = 5;
   localparam int RD_SLOTS = RD_LAT + 1;
-  localparam bit DL       = WRITE_ROWS;
+  localparam bit DL = WRITE_ROWS;
 
-  localparam mfh_slot_state_e FILL_STATE  = DL ? SLOT_RECEIVING : SLOT_FILLING;
+  localparam mfh_slot_state_e FILL_STATE = DL ? SLOT_RECEIVING : SLOT_FILLING;
   localparam mfh_slot_state_e DRAIN_STATE = DL ? SLOT_PLAYING : SLOT_FULL;
 
   // CLOCK AND RESET
@@ -26,86 +25,86 @@ module tb_ctb;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic                         alloc;
-  logic [SYM_W-1:0]             alloc_symbol;
-  logic                         alloc_ok;
-  logic [1:0]                   alloc_slot;
-  logic                         advance;
-  logic [1:0]                   advance_slot;
-  logic                         release_valid;
-  logic [1:0]                   release_slot;
-  logic                         abandon;
-  mfh_slot_state_e [SLOTS-1:0]  slot_state;
-  logic [SLOTS-1:0][SYM_W-1:0]  slot_symbol;
-  logic [2:0]                   abandoned;
-  logic                         ready;
-  logic                         wr_valid;
-  logic [1:0]                   wr_slot;
-  logic [LAYER_W-1:0]           wr_layer;
-  logic signed [KS_W-1:0]       wr_k;
-  logic [LANES-1:0]             wr_lane_en;
-  logic [BEAT_W-1:0]            wr_data;
-  logic                         wr_discard;
-  logic                         rd_valid;
-  logic                         rd_ready;
-  logic [1:0]                   rd_slot;
-  logic [LAYER_W-1:0]           rd_layer;
-  logic signed [KS_W-1:0]       rd_k;
-  logic [BEAT_W-1:0]            rd_data;
-  logic                         rd_data_valid;
-  logic                         rd_data_ready;
-  logic                         rd_discard;
+  logic                                     alloc;
+  logic            [  SYM_W-1:0]            alloc_symbol;
+  logic                                     alloc_ok;
+  logic            [        1:0]            alloc_slot;
+  logic                                     advance;
+  logic            [        1:0]            advance_slot;
+  logic                                     release_valid;
+  logic            [        1:0]            release_slot;
+  logic                                     abandon;
+  mfh_slot_state_e [  SLOTS-1:0]            slot_state;
+  logic            [  SLOTS-1:0][SYM_W-1:0] slot_symbol;
+  logic            [        2:0]            abandoned;
+  logic                                     ready;
+  logic                                     wr_valid;
+  logic            [        1:0]            wr_slot;
+  logic            [LAYER_W-1:0]            wr_layer;
+  logic signed     [   KS_W-1:0]            wr_k;
+  logic            [  LANES-1:0]            wr_lane_en;
+  logic            [ BEAT_W-1:0]            wr_data;
+  logic                                     wr_discard;
+  logic                                     rd_valid;
+  logic                                     rd_ready;
+  logic            [        1:0]            rd_slot;
+  logic            [LAYER_W-1:0]            rd_layer;
+  logic signed     [   KS_W-1:0]            rd_k;
+  logic            [ BEAT_W-1:0]            rd_data;
+  logic                                     rd_data_valid;
+  logic                                     rd_data_ready;
+  logic                                     rd_discard;
 
   mfh_ctb #(
-    .SLOTS     (SLOTS),
-    .WRITE_ROWS(WRITE_ROWS),
-    .MAX_PRB_P (MAX_PRB)
+      .SLOTS     (SLOTS),
+      .WRITE_ROWS(WRITE_ROWS),
+      .MAX_PRB_P (MAX_PRB)
   ) dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .alloc_i        (alloc),
-    .alloc_symbol_i (alloc_symbol),
-    .alloc_ok_o     (alloc_ok),
-    .alloc_slot_o   (alloc_slot),
-    .advance_i      (advance),
-    .advance_slot_i (advance_slot),
-    .release_i      (release_valid),
-    .release_slot_i (release_slot),
-    .abandon_i      (abandon),
-    .slot_state_o   (slot_state),
-    .slot_symbol_o  (slot_symbol),
-    .abandoned_o    (abandoned),
-    .ready_o        (ready),
-    .wr_valid_i     (wr_valid),
-    .wr_slot_i      (wr_slot),
-    .wr_layer_i     (wr_layer),
-    .wr_k_i         (wr_k),
-    .wr_lane_en_i   (wr_lane_en),
-    .wr_data_i      (wr_data),
-    .wr_discard_o   (wr_discard),
-    .rd_valid_i     (rd_valid),
-    .rd_ready_o     (rd_ready),
-    .rd_slot_i      (rd_slot),
-    .rd_layer_i     (rd_layer),
-    .rd_k_i         (rd_k),
-    .rd_data_o      (rd_data),
-    .rd_data_valid_o(rd_data_valid),
-    .rd_data_ready_i(rd_data_ready),
-    .rd_discard_o   (rd_discard)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .alloc_i        (alloc),
+      .alloc_symbol_i (alloc_symbol),
+      .alloc_ok_o     (alloc_ok),
+      .alloc_slot_o   (alloc_slot),
+      .advance_i      (advance),
+      .advance_slot_i (advance_slot),
+      .release_i      (release_valid),
+      .release_slot_i (release_slot),
+      .abandon_i      (abandon),
+      .slot_state_o   (slot_state),
+      .slot_symbol_o  (slot_symbol),
+      .abandoned_o    (abandoned),
+      .ready_o        (ready),
+      .wr_valid_i     (wr_valid),
+      .wr_slot_i      (wr_slot),
+      .wr_layer_i     (wr_layer),
+      .wr_k_i         (wr_k),
+      .wr_lane_en_i   (wr_lane_en),
+      .wr_data_i      (wr_data),
+      .wr_discard_o   (wr_discard),
+      .rd_valid_i     (rd_valid),
+      .rd_ready_o     (rd_ready),
+      .rd_slot_i      (rd_slot),
+      .rd_layer_i     (rd_layer),
+      .rd_k_i         (rd_k),
+      .rd_data_o      (rd_data),
+      .rd_data_valid_o(rd_data_valid),
+      .rd_data_ready_i(rd_data_ready),
+      .rd_discard_o   (rd_discard)
   );
 
   // SCOREBOARD
-  ctb_model model;
-  string    test_name = "reset";
-  int       test_errors;
-  int       tests_passed;
-  int       tests_failed;
-  longint   cycle;
-  longint   beats_out;
-  longint   lanes_checked;
-  logic [BEAT_W-1:0] held_data;
-  logic     held_discard;
-  logic     held_pending;
+  ctb_model              model;
+  string                 test_name = "reset";
+  int                    test_errors;
+  int                    tests_passed;
+  int                    tests_failed;
+  longint                cycle;
+  longint                beats_out;
+  longint                lanes_checked;
+  logic     [BEAT_W-1:0] held_data;
+  logic                  held_discard;
+  logic                  held_pending;
 
   function automatic void error(string what);
     test_errors++;
@@ -138,7 +137,8 @@ module tb_ctb;
     if (ready !== model.ready) error($sformatf("ready_o %0b", ready));
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_state[s] !== model.state[s]) begin
-        error($sformatf("slot %0d state %s, model %s", s, slot_state[s].name(), model.state[s].name()));
+        error($sformatf(
+              "slot %0d state %s, model %s", s, slot_state[s].name(), model.state[s].name()));
       end
       if (slot_symbol[s] !== model.symbol[s]) error($sformatf("slot %0d symbol", s));
     end
@@ -164,8 +164,13 @@ module tb_ctb;
           end else begin
             lanes_checked++;
             if (rd_data[lane*RE_W+:RE_W] !== beat.data[lane]) begin
-              error($sformatf("lane %0d read %08h, model %08h (request cycle %0d)", lane,
-                              rd_data[lane*RE_W+:RE_W], beat.data[lane], beat.issue_cycle));
+              error($sformatf(
+                    "lane %0d read %08h, model %08h (request cycle %0d)",
+                    lane,
+                    rd_data[lane*RE_W+:RE_W],
+                    beat.data[lane],
+                    beat.issue_cycle
+                    ));
             end
           end
         end
@@ -180,8 +185,8 @@ module tb_ctb;
     end else begin
       check_outputs();
       model.step(alloc, alloc_symbol, advance, int'(advance_slot), release_valid,
-                 int'(release_slot), abandon, wr_valid, write_access(),
-                 rd_valid && rd_ready, read_access());
+                 int'(release_slot), abandon, wr_valid, write_access(), rd_valid && rd_ready,
+                 read_access());
     end
   end
 
@@ -295,10 +300,10 @@ module tb_ctb;
 
   // ACCESS LISTS
   typedef struct {
-    int offset;       // start offset of rows, 0 to 15
-    int layers;       // 1 to 16
-    int k_count;      // REs in the carrier
-    bit random_lanes; // random lane enables on top
+    int offset;        // start offset of rows, 0 to 15
+    int layers;        // 1 to 16
+    int k_count;       // REs in the carrier
+    bit random_lanes;  // random lane enables on top
   } symbol_t;
 
   typedef access_t access_q_t[$];
@@ -354,8 +359,8 @@ module tb_ctb;
   // A producer writes symbols into the ring in order and a consumer reads
   // them back, each issuing one access per clock whenever it has a slot.
   // Advance and release wait for the last access's bank-enable cycle.
-  longint stat_stall;      // read offered and refused with the output ready
-  longint stat_both;       // cycles with a write and an accepted read
+  longint stat_stall;  // read offered and refused with the output ready
+  longint stat_both;  // cycles with a write and an accepted read
   longint stat_writes;
   longint stat_reads;
   longint stat_cycles;
@@ -372,10 +377,10 @@ module tb_ctb;
     int          prod_slot = -1;
     access_q_t   cons_items;
     int          cons_slot = -1;
-    int          cons_ready_q[$];  // slots advanced, in order
-    symbol_t     cons_syms[$];
-    slot_event_t advances[$];
-    slot_event_t releases[$];
+    int          cons_ready_q   [$];  // slots advanced, in order
+    symbol_t     cons_syms      [$];
+    slot_event_t advances       [$];
+    slot_event_t releases       [$];
     int          cons_done = 0;
     longint      start = cycle;
     int          guard = 0;
@@ -491,8 +496,8 @@ module tb_ctb;
     if (model.writes_discarded != wr_discards_before) error("writes discarded in legal traffic");
     if (model.reads_discarded != rd_discards_before) error("reads discarded in legal traffic");
     if (stat_stall != 0) error($sformatf("%0d stall cycles", stat_stall));
-    $display("  sweep: %0d symbols, %0d cycles, %0d row/column writes, %0d reads",
-             syms.size(), stat_cycles, stat_writes, stat_reads);
+    $display("  sweep: %0d symbols, %0d cycles, %0d row/column writes, %0d reads", syms.size(),
+             stat_cycles, stat_writes, stat_reads);
     $display("  sweep: %0d cycles with a write and a read, stall cycles %0d, ring waits %0d",
              stat_both, stat_stall, stat_ring_wait);
     end_test();
@@ -515,7 +520,7 @@ module tb_ctb;
     begin_test("partial_carriers_and_random_lanes");
     for (int i = 0; i < 12; i++) begin
       syms.push_back('{offset: $urandom % 16, layers: 1 + $urandom % 16,
-                       k_count: 12 * (1 + $urandom % MAX_PRB), random_lanes: (i % 2) == 1});
+                     k_count: 12 * (1 + $urandom % MAX_PRB), random_lanes: (i % 2) == 1});
     end
     run_stream(syms, 100);
     end_test();
@@ -530,7 +535,8 @@ module tb_ctb;
     end
     run_stream(syms, 40);
     if (model.expected.size() != 0) error("beats lost");
-    if (beats_out - beats_before != 4 * (DL ? 480 : 16 * 31)) error($sformatf("%0d beats out", beats_out - beats_before));
+    if (beats_out - beats_before != 4 * (DL ? 480 : 16 * 31))
+      error($sformatf("%0d beats out", beats_out - beats_before));
     end_test();
   endtask
 
@@ -578,7 +584,8 @@ module tb_ctb;
       tick();
       if (rd_data_valid && first_valid < 0) first_valid = cycle;
     end
-    if (accepted != RD_SLOTS) error($sformatf("%0d reads taken while held, expected %0d", accepted, RD_SLOTS));
+    if (accepted != RD_SLOTS)
+      error($sformatf("%0d reads taken while held, expected %0d", accepted, RD_SLOTS));
     if (first_valid - first_accept != RD_LAT) begin
       error($sformatf("read latency %0d, expected %0d", first_valid - first_accept, RD_LAT));
     end
@@ -604,8 +611,8 @@ module tb_ctb;
     release_slot  = 2'(slot);
     tick();
     idle_controls();
-    $display("  hold: %0d beats held, latency %0d cycles, %0d bubbles after release",
-             accepted, first_valid - first_accept, bubbles);
+    $display("  hold: %0d beats held, latency %0d cycles, %0d bubbles after release", accepted,
+             first_valid - first_accept, bubbles);
     end_test();
   endtask
 
@@ -793,8 +800,9 @@ module tb_ctb;
     end
     idle_controls();
     drain_outputs();
-    $display("  random: %0d writes landed, %0d discarded, %0d reads discarded, %0d unknown lanes skipped",
-             model.writes_landed, model.writes_discarded, model.reads_discarded, model.unknown_lanes);
+    $display(
+        "  random: %0d writes landed, %0d discarded, %0d reads discarded, %0d unknown lanes skipped",
+        model.writes_landed, model.writes_discarded, model.reads_discarded, model.unknown_lanes);
     end_test();
   endtask
 
@@ -802,7 +810,8 @@ module tb_ctb;
   task automatic test_reset_mid_traffic();
     symbol_t syms[$];
     begin_test("reset_mid_traffic");
-    for (int i = 0; i < 3; i++) syms.push_back('{offset: 9, layers: 16, k_count: 12 * 30, random_lanes: 0});
+    for (int i = 0; i < 3; i++)
+      syms.push_back('{offset: 9, layers: 16, k_count: 12 * 30, random_lanes: 0});
     run_stream(syms, 70, 700);
     rst_n = 1'b0;
     idle_controls();
@@ -847,8 +856,8 @@ module tb_ctb;
     test_random(RANDOM_CYCLES);
     test_reset_mid_traffic();
 
-    $display("  checked %0d lanes in %0d beats, %0d unknown lanes skipped",
-             lanes_checked, beats_out, model.unknown_lanes);
+    $display("  checked %0d lanes in %0d beats, %0d unknown lanes skipped", lanes_checked,
+             beats_out, model.unknown_lanes);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "failures");
     $finish;

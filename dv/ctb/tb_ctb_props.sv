@@ -1,17 +1,16 @@
-// Simulation run of the corner-turn formal properties as concurrent assertions.
 module tb_ctb_props;
 
   import mfh_pkg::*;
 
-  parameter int unsigned SEED          = 1;
-  parameter int          NOLOSS_CYCLES = 400_000;
-  parameter int          RESET_PERIOD  = 4_000;
+  parameter int unsigned SEED = 1;
+  parameter int NOLOSS_CYCLES = 400_000;
+  parameter int RESET_PERIOD = 4_000;
 
-  localparam int SPAN      = MAX_K + 32;  // row starts from -16 to MAX_K + 15
-  localparam int SWEEP     = LANES * SPAN;
-  localparam int S_LANES   = 4;
-  localparam int S_MAX_K   = 8;
-  localparam int S_KS_W    = 5;
+  localparam int SPAN = MAX_K + 32;  // row starts from -16 to MAX_K + 15
+  localparam int SWEEP = LANES * SPAN;
+  localparam int S_LANES = 4;
+  localparam int S_MAX_K = 8;
+  localparam int S_KS_W = 5;
   localparam int S_LAYER_W = 2;
 
   logic clk = 1'b0;
@@ -27,63 +26,63 @@ module tb_ctb_props;
   logic [3:0][LANES-1:0]   lane_en;
 
   ctb_addr_props #(
-    .LANES_P(LANES),
-    .MAX_K_P(MAX_K),
-    .KS_W_P (KS_W)
+      .LANES_P(LANES),
+      .MAX_K_P(MAX_K),
+      .KS_W_P (KS_W)
   ) u_addr_props (
-    .clk_i    (clk),
-    .layer_i  (layer),
-    .k_i      (k),
-    .lane_en_i(lane_en)
+      .clk_i    (clk),
+      .layer_i  (layer),
+      .k_i      (k),
+      .lane_en_i(lane_en)
   );
 
   // DL ELEMENT TRACKING AT 4 BANKS, 4 LAYERS, 8 ELEMENTS
-  logic                       rst_n;
-  logic                       alloc;
-  logic                       advance;
-  logic [1:0]                 advance_slot;
-  logic                       release_valid;
-  logic [1:0]                 release_slot;
-  logic                       abandon;
-  logic                       wr_valid;
-  logic [1:0]                 wr_slot;
-  logic [S_LAYER_W-1:0]       wr_layer;
-  logic signed [S_KS_W-1:0]   wr_k;
-  logic [S_LANES-1:0]         wr_lane_en;
-  logic [S_LANES-1:0]         wr_data;
-  logic                       rd_valid;
-  logic [1:0]                 rd_slot;
-  logic signed [S_KS_W-1:0]   rd_k;
-  logic                       rd_data_ready;
-  logic [S_LAYER_W-1:0]       track_layer;
-  logic [S_KS_W-1:0]          track_k;
+  logic                        rst_n;
+  logic                        alloc;
+  logic                        advance;
+  logic        [          1:0] advance_slot;
+  logic                        release_valid;
+  logic        [          1:0] release_slot;
+  logic                        abandon;
+  logic                        wr_valid;
+  logic        [          1:0] wr_slot;
+  logic        [S_LAYER_W-1:0] wr_layer;
+  logic signed [   S_KS_W-1:0] wr_k;
+  logic        [  S_LANES-1:0] wr_lane_en;
+  logic        [  S_LANES-1:0] wr_data;
+  logic                        rd_valid;
+  logic        [          1:0] rd_slot;
+  logic signed [   S_KS_W-1:0] rd_k;
+  logic                        rd_data_ready;
+  logic        [S_LAYER_W-1:0] track_layer;
+  logic        [   S_KS_W-1:0] track_k;
 
   ctb_dl_noloss #(
-    .LANES_P(S_LANES),
-    .MAX_K_P(S_MAX_K),
-    .KS_W_P (S_KS_W),
-    .RE_W_P (1)
+      .LANES_P(S_LANES),
+      .MAX_K_P(S_MAX_K),
+      .KS_W_P (S_KS_W),
+      .RE_W_P (1)
   ) u_noloss (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .alloc_i        (alloc),
-    .advance_i      (advance),
-    .advance_slot_i (advance_slot),
-    .release_i      (release_valid),
-    .release_slot_i (release_slot),
-    .abandon_i      (abandon),
-    .wr_valid_i     (wr_valid),
-    .wr_slot_i      (wr_slot),
-    .wr_layer_i     (wr_layer),
-    .wr_k_i         (wr_k),
-    .wr_lane_en_i   (wr_lane_en),
-    .wr_data_i      (wr_data),
-    .rd_valid_i     (rd_valid),
-    .rd_slot_i      (rd_slot),
-    .rd_k_i         (rd_k),
-    .rd_data_ready_i(rd_data_ready),
-    .track_layer_i  (track_layer),
-    .track_k_i      (track_k)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .alloc_i        (alloc),
+      .advance_i      (advance),
+      .advance_slot_i (advance_slot),
+      .release_i      (release_valid),
+      .release_slot_i (release_slot),
+      .abandon_i      (abandon),
+      .wr_valid_i     (wr_valid),
+      .wr_slot_i      (wr_slot),
+      .wr_layer_i     (wr_layer),
+      .wr_k_i         (wr_k),
+      .wr_lane_en_i   (wr_lane_en),
+      .wr_data_i      (wr_data),
+      .rd_valid_i     (rd_valid),
+      .rd_slot_i      (rd_slot),
+      .rd_k_i         (rd_k),
+      .rd_data_ready_i(rd_data_ready),
+      .track_layer_i  (track_layer),
+      .track_k_i      (track_k)
   );
 
   // Beats that carried the tracked element, so the check is known to bite
@@ -103,21 +102,21 @@ module tb_ctb_props;
 
   initial begin
     void'($urandom(SEED));
-    rst_n = 1'b0;
+    rst_n       = 1'b0;
     track_layer = '0;
     track_k     = '0;
 
     // Every row placement of every layer and every column, with random
     // lane enables and a random second row and column alongside
     for (int c = 0; c < SWEEP; c++) begin
-      layer[0]   = LAYER_W'(c / SPAN);
-      k[0]       = KS_W'(c % SPAN - 16);
-      layer[1]   = LAYER_W'($urandom);
-      k[1]       = KS_W'(random_range(-40, MAX_K + 40));
-      layer[2]   = LAYER_W'($urandom);
-      k[2]       = KS_W'(c % (MAX_K + 4) - 2);
-      layer[3]   = LAYER_W'($urandom);
-      k[3]       = KS_W'(random_range(-40, MAX_K + 40));
+      layer[0] = LAYER_W'(c / SPAN);
+      k[0]     = KS_W'(c % SPAN - 16);
+      layer[1] = LAYER_W'($urandom);
+      k[1]     = KS_W'(random_range(-40, MAX_K + 40));
+      layer[2] = LAYER_W'($urandom);
+      k[2]     = KS_W'(c % (MAX_K + 4) - 2);
+      layer[3] = LAYER_W'($urandom);
+      k[3]     = KS_W'(random_range(-40, MAX_K + 40));
       for (int a = 0; a < 4; a++) lane_en[a] = ($urandom % 4 == 0) ? LANES'($urandom) : '1;
       @(negedge clk);
     end
@@ -133,18 +132,18 @@ module tb_ctb_props;
       end else begin
         rst_n = 1'b1;
       end
-      alloc         = ($urandom % 100) < 30;
+      alloc = ($urandom % 100) < 30;
       // Only a receiving slot may be advanced
-      advance_slot  = 2'($urandom % 3);
-      advance       = (($urandom % 100) < 20) && (u_noloss.slot_state[advance_slot] == SLOT_RECEIVING);
+      advance_slot = 2'($urandom % 3);
+      advance = (($urandom % 100) < 20) && (u_noloss.slot_state[advance_slot] == SLOT_RECEIVING);
       release_valid = ($urandom % 100) < 4;
-      release_slot  = 2'($urandom % 3);
-      abandon       = ($urandom % 1000) < 3;
-      wr_valid      = ($urandom % 100) < 80;
-      wr_slot       = 2'($urandom % 3);
-      wr_layer      = S_LAYER_W'($urandom);
-      wr_k          = S_KS_W'(random_range(-4, S_MAX_K + 3));
-      wr_lane_en    = S_LANES'($urandom);
+      release_slot = 2'($urandom % 3);
+      abandon = ($urandom % 1000) < 3;
+      wr_valid = ($urandom % 100) < 80;
+      wr_slot = 2'($urandom % 3);
+      wr_layer = S_LAYER_W'($urandom);
+      wr_k = S_KS_W'(random_range(-4, S_MAX_K + 3));
+      wr_lane_en = S_LANES'($urandom);
       for (int lane = 0; lane < S_LANES; lane++) begin
         wr_data[lane] = (wr_layer == track_layer) && (int'(wr_k) + lane == int'(track_k));
       end

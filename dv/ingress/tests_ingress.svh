@@ -1,5 +1,3 @@
-// Directed and random cases of the ingress unit testbench, included by tb_ingress.
-
   task automatic flush(int extra = 12);
     while (beat_q.size() != 0) cycle();
     cycles(extra);

@@ -20,6 +20,7 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
 MAX_JOBS = 4
+JOB_MEMORY_KB = 3 * 1024 * 1024  # two C++ compiles of a testbench at -O1
 
 # Cheaper C++ builds for the mutated copies. The -O1 passes to the make run by
 # Verilator and comes after the fragments' own -CFLAGS, so it wins.
@@ -29,6 +30,16 @@ RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
 BUILD_ERROR = re.compile(r"^%Error: Exiting due to|: error:|^%Error: Cannot find|"
                          r"No rule to make target", re.M)
 RUN_ERROR = re.compile(r"Assertion failed|\$stop|\$fatal|watchdog|^%Error", re.M | re.I)
+
+
+def default_jobs():
+    """At most four runs, and no more than the free memory holds."""
+    available = None
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            available = int(line.split()[1])
+    by_memory = max(1, available // JOB_MEMORY_KB) if available else 1
+    return max(1, min(MAX_JOBS, os.cpu_count() or 1, by_memory))
 
 
 def read_rows(path):
@@ -156,7 +167,7 @@ def main():
     parser.add_argument("--ids", nargs="*", default=[])
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
-    parser.add_argument("--jobs", type=int, default=min(MAX_JOBS, os.cpu_count() or 1))
+    parser.add_argument("--jobs", type=int, default=default_jobs())
     args = parser.parse_args()
 
     if not TABLE.exists():

@@ -75,12 +75,9 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   return 0;
 endfunction
 
-// A set that passes: reset values with UL deadlines short enough for rule 9
+// The reset values pass every rule
 function automatic set_t good_set();
-  set_t s;
-  s = reset_set();
-  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 50000;
-  return s;
+  return reset_set();
 endfunction
 
 // Evenly spaced offsets, so that every Tmin(j) is j x spacing

@@ -129,7 +129,7 @@ module tb_regs;
     words.push_back('{8'h34, 32'h0000_FFFF, 32'd625});
     words.push_back('{8'h38, 32'h0000_00FF, 32'd24});
     for (int i = 0; i < 14; i++) words.push_back('{8'(8'h40 + 4 * i), 32'hFFFF_FFFF, offsets[i]});
-    for (int s = 0; s < 16; s++) words.push_back('{8'(8'h80 + 4 * s), 32'hFFFF_FFFF, 32'd200000});
+    for (int s = 0; s < 16; s++) words.push_back('{8'(8'h80 + 4 * s), 32'hFFFF_FFFF, 32'd50000});
   endfunction
 
   // A set as software sees it: one value per configuration word

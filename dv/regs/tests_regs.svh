@@ -236,7 +236,7 @@ task automatic test_check_codes();
   start_test();
   base = good_set();
 
-  check_code(base, 0, "good set");
+  check_code(reset_set(), 0, "reset set");
   s = base; s[8'h00] = 32'h0000_0113; check_code(s, 1, "no layers");
   s = base; s[8'h00] = 32'h0011_0113; check_code(s, 1, "17 layers");
   s = base; s[8'h00] = 32'h0010_0000; check_code(s, 2, "no PRBs");
@@ -279,8 +279,26 @@ task automatic test_check_codes();
   for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10363;
   check_code(s, 0, "play-out spacing 10363");
 
+  // Exactly at a limit, where the limit is a whole ns
+  s = base; s[8'h18] = 8658; s[8'h10] = 524; check_code(s, 6, "late 524 at 136 beats");
+  s = base; s[8'h18] = 8658; s[8'h10] = 525; check_code(s, 0, "late 525 at 136 beats");
+  s = base; s[8'h00] = 32'h0010_0112;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
+  s[8'h0C] = 86357; check_code(s, 8, "early 86357 at 274 PRBs");
+  s[8'h0C] = 86356; check_code(s, 0, "early 86356 at 274 PRBs");
+  s = base; s[8'h34] = 640; s[8'h0C] = 20000;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 20000;
+  even_offsets(s, 16639); check_code(s, 10, "drain spacing 16639 at rate 640");
+  even_offsets(s, 16640); check_code(s, 0, "drain spacing 16640 at rate 640");
+  s = base; s[8'h00] = 32'h0001_0112; s[8'h0C] = 10000;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
+  even_offsets(s, 10324); check_code(s, 11, "play-out spacing 10324 at 274 PRBs");
+  s[8'h04] = 14 * 10325;
+  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10325;
+  check_code(s, 0, "play-out spacing 10325 at 274 PRBs");
+
   // The active set keeps the last passed set through refusals
-  expect_read(ACTIVE + 12'h40 + 12'd4, 10363, "active after the last pass");
+  expect_read(ACTIVE + 12'h40 + 12'd4, 10325, "active after the last pass");
   end_test("regs_check_codes");
 endtask
 

@@ -73,6 +73,7 @@ package mfh_top_tb_env_pkg;
     endfunction
 
     function void timeline_step(int c, longint unsigned t_ns);
+      model.hit(t_ns > time_in(c) ? "step_forward" : "step_backward");
       seg_from.push_back(c);
       seg_ns.push_back(t_ns);
       seg_frac.push_back(0);
@@ -186,6 +187,20 @@ package mfh_top_tb_env_pkg;
       return 1;
     endfunction
 
+    function string pslverr_cause(bit write, int unsigned addr, logic [31:0] wdata);
+      int unsigned a;
+      a = addr & 12'hFFC;
+      if (write && a == A_CTRL) return "pslverr_commit_while_busy";
+      if (write && a >= A_SHADOW && a < A_SHADOW + 4 * CFG_WORDS && cfg_word(a - A_SHADOW) >= 0)
+        return "pslverr_shadow_while_busy";
+      if (write && (a <= A_MAX_PKT_PRBS ||
+                    (a >= A_ACTIVE && a < A_ACTIVE + 4 * CFG_WORDS && cfg_word(
+              a - A_ACTIVE
+          ) >= 0)))
+        return "pslverr_read_only";
+      return "pslverr_unmapped";
+    endfunction
+
     task reg_write(input int unsigned addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
                    output int access_cycle);
       logic [31:0] rdata;
@@ -194,6 +209,7 @@ package mfh_top_tb_env_pkg;
       int unsigned a;
       a = addr & 12'hFFC;
       exp_err = apb_error_expected(1, addr, data);
+      if (exp_err) model.hit(pslverr_cause(1, addr, data));
       apb_access(1, addr, data, strb, rdata, err, access_cycle);
       if (err !== exp_err)
         bench_error($sformatf(
@@ -231,6 +247,7 @@ package mfh_top_tb_env_pkg;
       int unsigned a;
       a = addr & 12'hFFC;
       exp_err = apb_error_expected(0, addr, 0);
+      if (exp_err) model.hit(pslverr_cause(0, addr, 0));
       apb_access(0, addr, 0, 4'h0, data, err, c);
       if (err !== exp_err)
         bench_error($sformatf("read 0x%03x: PSLVERR %0b, expected %0b", addr, err, exp_err));
@@ -268,10 +285,6 @@ package mfh_top_tb_env_pkg;
                     "counter %s reads %0d, the test expects %0d", counter_name(idx), v, value));
     endtask
 
-    task clear_counters();
-      for (int c = 0; c < int'(NUM_COUNTERS); c++) wr(A_COUNTER + 4 * c, 0);
-    endtask
-
     // CONFIGURATION
     // Writes every shadow word that differs from the bench copy
     task write_shadows(tb_cfg cfg);
@@ -282,41 +295,63 @@ package mfh_top_tb_env_pkg;
     endtask
 
     // Commit and wait until the set is active or refused, returns the check code
-    task commit(input tb_cfg cfg, output int code, output longint unsigned applied_slot);
+    // With set_enable 0 or 1 the same CTRL write also changes ENABLE
+    task commit(input tb_cfg cfg, output int code, output longint unsigned applied_slot,
+                input int set_enable = -1);
       logic [31:0] st, irq, v;
-      int c, polls;
-      bit running_now;
+      int c, polls, busy_seen, idle_seen;
+      bit running_now, was_enabled;
       write_shadows(cfg);
-      running_now = ctrl_enable;
+      was_enabled = ctrl_enable;
+      running_now = (set_enable < 0) ? ctrl_enable : set_enable[0];
       wr(A_IRQ_STATUS, IRQ_APPLIED | IRQ_REFUSED);
+      if (running_now && !was_enabled) wait_enable_safe();
       if (running_now) model.commit_pending = 1;
-      reg_write(A_CTRL, {30'b0, 1'b1, ctrl_enable}, 4'hF, c);
+      reg_write(A_CTRL, {30'b0, 1'b1, running_now}, 4'hF, c);
+      if (running_now && !was_enabled) note_enable(c);
+      if (!running_now && was_enabled) note_disable(c);
       busy_expected = 1;
       polls = 0;
+      busy_seen = c;
       do begin
+        if (polls > 0) busy_seen = vif.cyc;
         reg_read(A_STATUS, st);
         polls++;
       end while (st[1] && polls < 100000);
+      idle_seen = vif.cyc;
       busy_expected = 0;
       reg_read(A_IRQ_STATUS, irq);
       reg_read(A_APPLIED_SLOT, v);
       applied_slot = v;
+      $display("INFO %s commit written in cycle %0d, resolved in cycle %0d: IRQ_STATUS %0x, APPLIED_SLOT %0d",
+               test_name, c, vif.cyc, irq, v);
       code = 0;
       if (irq[1]) begin
         reg_read(A_CHECK_CODE, v);
         code = int'(v);
       end
       if (irq[0] == irq[1]) bench_error($sformatf("commit ended with IRQ_STATUS 0x%0x", irq));
+      if (code != 0) model.hit($sformatf("check_code_%0d", code));
       if (code != cfg.check_code())
         bench_error($sformatf("commit: check code %0d, expected %0d", code, cfg.check_code()));
       if (irq[0]) begin
         tb_cfg applied_cfg;
         applied_cfg = shadow.copy();
+        // the format check follows the new set from the cycle it became active
+        begin
+          tb_ev ev = new();
+          ev.cycle = busy_seen;
+          ev.index = idle_seen;
+          ev.kind = EV_FORMAT;
+          ev.cfg = applied_cfg;
+          model.events.push_back(ev);
+        end
         if (running_now) begin
           model.apply_slot_q.push_back(applied_slot);
           model.apply_cfg_q.push_back(applied_cfg);
           model.epoch_slot_q.push_back(applied_slot);
           model.epoch_cfg_q.push_back(applied_cfg);
+          if (applied_cfg.period() != cfg_active.period()) model.hit("slot_period_change_applied");
         end else begin
           tb_ev ev = new();
           ev.cycle = vif.cyc;
@@ -347,8 +382,7 @@ package mfh_top_tb_env_pkg;
 
     // Enables the schedule where the first symbol does not depend on the exact
     // cycle the timebase sees the write
-    task enable_schedule();
-      int c;
+    task wait_enable_safe();
       longint unsigned q_lo, q_hi;
       int unsigned i_lo, i_hi;
       forever begin
@@ -357,19 +391,35 @@ package mfh_top_tb_env_pkg;
         model.first_at_or_after(block_time(vif.cyc + 12) + HOLDOFF_NS, cfg_active, q_hi, i_hi);
         if (q_lo == q_hi && i_lo == i_hi) break;
       end
+    endtask
+
+    // Tells the model and the exact-cycle check that ENABLE was written in cycle c
+    function void note_enable(int c);
+      tb_ev ev = new();
       model.epoch_slot_q.delete();
       model.epoch_cfg_q.delete();
       model.epoch_slot_q.push_back(0);
       model.epoch_cfg_q.push_back(cfg_active);
-      reg_write(A_CTRL, CTRL_ENABLE, 4'hF, c);
       ctrl_enable = 1;
-      begin
-        tb_ev ev = new();
-        ev.cycle = c;
-        ev.kind  = EV_ENABLE;
-        model.events.push_back(ev);
-      end
+      ev.cycle = c;
+      ev.kind  = EV_ENABLE;
+      model.events.push_back(ev);
       model.first_at_or_after(block_time(c + 1) + HOLDOFF_NS, cfg_active, enable_q, enable_i);
+    endfunction
+
+    function void note_disable(int c);
+      tb_ev ev = new();
+      ctrl_enable = 0;
+      ev.cycle = c + 1;
+      ev.kind  = EV_DISABLE;
+      model.events.push_back(ev);
+    endfunction
+
+    task enable_schedule();
+      int c;
+      wait_enable_safe();
+      reg_write(A_CTRL, CTRL_ENABLE, 4'hF, c);
+      note_enable(c);
       // after alignment APPLIED_SLOT names the first slot scheduled
       wait_cycles(150);
       begin
@@ -383,13 +433,7 @@ package mfh_top_tb_env_pkg;
     task disable_schedule();
       int c;
       reg_write(A_CTRL, 0, 4'hF, c);
-      ctrl_enable = 0;
-      begin
-        tb_ev ev = new();
-        ev.cycle = c + 1;
-        ev.kind  = EV_DISABLE;
-        model.events.push_back(ev);
-      end
+      note_disable(c);
     endtask
 
     function tb_sym sym(longint unsigned q, int unsigned i, tb_cfg cfg = null);
@@ -461,7 +505,9 @@ package mfh_top_tb_env_pkg;
     endtask
 
     // Instants of the symbols around a cycle, to keep register writes off them
-    function bit instants_near(int c0, int c1);
+    // With whole_playout clear only the first and last beats count, so a
+    // cycle in the middle of a play-out is not near
+    function bit instants_near(int c0, int c1, bit whole_playout = 1);
       tb_cfg cfg;
       longint unsigned q_est, t;
       cfg = cfg_active;
@@ -477,8 +523,8 @@ package mfh_top_tb_env_pkg;
           cf = cycle_at(s.f_ns);
           cp = cycle_at(s.p_ns);
           ce = cp + int'(cfg.k_res());
-          if ((cw >= c0 && cw <= c1) || (cc >= c0 && cc <= c1) || (cf >= c0 && cf <= c1) ||
-              (cp <= c1 && ce >= c0))
+          if ((cw >= c0 && cw <= c1) || (cc >= c0 && cc <= c1) || (cf >= c0 && cf <= c1)) return 1;
+          if (whole_playout ? (cp <= c1 && ce >= c0) : ((cp >= c0 && cp <= c1) || (ce >= c0 && ce <= c1)))
             return 1;
         end
       end
@@ -568,6 +614,55 @@ package mfh_top_tb_env_pkg;
       c.w[W_SLOT_PERIOD] = 32'(t);
     endfunction
 
+    // Cover points of the test plan
+    string cover_names[$];
+
+    function void init_cover_names();
+      string fixed[] = '{
+          "aborted_playout",
+          "underrun",
+          "symbol_dropped_by_order_rule",
+          "symbol_dropped_by_slot_rule",
+          "symbol_dropped_by_playout_rule",
+          "symbol_skipped_in_holdoff",
+          "frame_on_window_open_cycle",
+          "frame_on_window_last_cycle",
+          "frame_on_window_close_cycle",
+          "symbol_number_wrap",
+          "packet_ending_in_prb_274",
+          "pslverr_unmapped",
+          "pslverr_read_only",
+          "pslverr_shadow_while_busy",
+          "pslverr_commit_while_busy",
+          "step_forward",
+          "step_backward",
+          "slot_period_change_applied",
+          "first_beats_two_slots_normal_cp_table",
+          "first_beats_two_slots_unequal_table"
+      };
+      mfh_rx_outcome_e o;
+      foreach (fixed[n]) cover_names.push_back(fixed[n]);
+      o = o.first();
+      do begin
+        cover_names.push_back($sformatf("outcome_%s", o.name()));
+        o = o.next();
+      end while (o != o.first());
+      for (int l = 1; l <= 16; l++) cover_names.push_back($sformatf("playout_layers_%0d", l));
+      for (int r = 0; r < 16; r++) cover_names.push_back($sformatf("write_rotation_%0d", r));
+      for (int k = 1; k <= 11; k++) cover_names.push_back($sformatf("check_code_%0d", k));
+    endfunction
+
+    function tb_cfg normal_cp_table();
+      tb_cfg c = new();
+      return c;
+    endfunction
+
+    function tb_cfg unequal_table();
+      tb_cfg c = new();
+      unequal_offsets(c);
+      return c;
+    endfunction
+
     // Rules a changeover test means to trigger: order, slot, play-out
     bit [2:0] expect_rules;
 
@@ -592,13 +687,27 @@ package mfh_top_tb_env_pkg;
           model.stat_frames[2], model.stat_frames[3], model.stat_frames[4], model.stat_frames[5],
           model.stat_frames[6], model.stat_frames[7], model.stat_frames[8]);
       $display(
-          "INFO %s played %0d symbols, aborted %0d, beats compared %0d, first beats on their instant %0d (missed %0d, unknown %0d)",
-          test_name, model.stat_played, model.stat_aborted, model.stat_beats, first_exact_pass,
-          first_exact_fail, first_exact_unknown);
+          "INFO %s played %0d symbols, aborted %0d, beats compared %0d, first beats compared %0d, first beats on their instant %0d (missed %0d, unknown %0d)",
+          test_name, model.stat_played, model.stat_aborted, model.stat_beats,
+          model.stat_first_beats, first_exact_pass, first_exact_fail, first_exact_unknown);
       $display(
           "INFO %s symbols dropped: order rule %0d, slot rule %0d, play-out rule %0d, hold-off %0d",
           test_name, model.stat_order_skips, model.stat_no_slot, model.stat_guard,
           model.stat_holdoff);
+      foreach (table_slots[key]) begin
+        if (table_slots[key].num() >= 2 && key == offset_table_key(normal_cp_table()))
+          model.hit("first_beats_two_slots_normal_cp_table");
+        if (table_slots[key].num() >= 2 && key == offset_table_key(unequal_table()))
+          model.hit("first_beats_two_slots_unequal_table");
+      end
+      foreach (cover_names[n])
+        $display(
+            "COVER %s %0d",
+            cover_names[n],
+            model.cover_hits.exists(
+                cover_names[n]
+            ) ? model.cover_hits[cover_names[n]] : 0
+        );
       foreach (table_slots[key])
         $display(
             "INFO %s offset table %s: first beats checked in %0d slots",
@@ -648,6 +757,7 @@ package mfh_top_tb_env_pkg;
       vif.s_axis_tlast_i = 0;
       max_cycles = 400000;
       checks_on = 1;
+      init_cover_names();
     endfunction
 
     `include "mfh_top_tb_tests.svh"

@@ -1,6 +1,9 @@
 package mfh_top_tb_frame_pkg;
   import mfh_pkg::*;
 
+  // EtherType of frames built without an explicit one
+  int unsigned frame_ethertype = 'h88B5;
+
   // One frame as the MAC model sends it
   class tb_frame;
     logic [BEAT_W-1:0] data[$];
@@ -54,12 +57,13 @@ package mfh_top_tb_frame_pkg;
   // length_adjust moves the frame length away from 32 + 48 x count.
   function automatic tb_frame uplane(int unsigned stream, int unsigned symbol, int unsigned section,
                                      int unsigned start, int unsigned count, int unsigned seq,
-                                     int length_adjust = 0, int unsigned ethertype = 'h88B5,
+                                     int length_adjust = 0, int unsigned ethertype = 0,
                                      int unsigned msg = 1);
     tb_frame f;
     int bytes, beats, res;
     logic [BEAT_W-1:0] beat;
     f = new();
+    if (ethertype == 0) ethertype = frame_ethertype;
     bytes = 32 + 48 * int'(count) + length_adjust;
     if (bytes < 1) bytes = 1;
     beats = (bytes + 63) / 64;
@@ -83,11 +87,12 @@ package mfh_top_tb_frame_pkg;
   function automatic tb_frame cplane(int unsigned msg, int unsigned stream, int unsigned symbol,
                                      int unsigned section, int unsigned start, int unsigned count,
                                      int unsigned seq, int unsigned bytes = 60,
-                                     int unsigned ethertype = 'h88B5);
+                                     int unsigned ethertype = 0);
     tb_frame f;
     logic [BEAT_W-1:0] beat;
     int beats;
     f = new();
+    if (ethertype == 0) ethertype = frame_ethertype;
     beats = (int'(bytes) + 63) / 64;
     for (int m = 0; m < beats; m++) begin
       beat = (m == 0) ?

@@ -48,6 +48,7 @@ package mfh_top_tb_model_pkg;
     EV_ENABLE,
     EV_DISABLE,
     EV_ACTIVE,
+    EV_FORMAT,
     EV_CNT_READ,
     EV_CNT_CLEAR
   } ev_kind_e;
@@ -70,7 +71,7 @@ package mfh_top_tb_model_pkg;
     longint unsigned s_ns, p_ns, w_ns, c_ns, f_ns;
     bit opened, closed, has_slot, prefetched, started, done, abandoned;
     int slot;
-    int c_open, c_prefetch, c_play, c_last_write;
+    int c_open, c_last_write;
     int beat;
     dsc_t dl[64];
     bit ul_valid[64];
@@ -97,7 +98,6 @@ package mfh_top_tb_model_pkg;
     // bench history, written in bench time
     longint unsigned time_hist[1<<HIST_BITS];
     bit step_hist[1<<HIST_BITS];
-    int hist_valid_from;
 
     // failures
     int errors;
@@ -112,6 +112,12 @@ package mfh_top_tb_model_pkg;
     tb_cfg apply_cfg_q[$];
     longint unsigned epoch_slot_q[$];  // bench time, for the exact-cycle check
     tb_cfg epoch_cfg_q[$];
+
+    // EtherType and MTU of the format check follow the active set, which
+    // changes somewhere in cycles format_lo to format_hi
+    tb_cfg format_cfg;
+    tb_cfg format_prev;
+    int format_lo, format_hi;
 
     // schedule
     bit running;
@@ -143,13 +149,16 @@ package mfh_top_tb_model_pkg;
     mfh_rx_outcome_e fr_outcome;
     bit fr_header_ok;
     bit fr_writing;
-    bit fr_cut;
     tb_sym fr_sym;
 
     // counters
     cnt_ev_t cnt[NUM_COUNTERS][$];
     tb_ev events[$];
     tb_ev reads[$];
+
+    // cover points, hit counts by name
+    int cover_hits[string];
+    int last_played_label;
 
     // statistics
     int stat_frames[9];
@@ -168,10 +177,13 @@ package mfh_top_tb_model_pkg;
     int reset_release;
 
     function new();
-      active = new();
+      active  = new();
       gen_cfg = active;
-      hist_valid_from = 0;
       do_reset(0);
+    endfunction
+
+    function void hit(string name);
+      cover_hits[name] = cover_hits.exists(name) ? cover_hits[name] + 1 : 1;
     endfunction
 
     // MESSAGES
@@ -194,7 +206,6 @@ package mfh_top_tb_model_pkg;
     endfunction
 
     function bit step_cycle(int c);
-      if (c - int'(TIME_LATENCY) < hist_valid_from) return 0;
       return step_hist[(c-int'(TIME_LATENCY))&((1<<HIST_BITS)-1)];
     endfunction
 
@@ -277,6 +288,10 @@ package mfh_top_tb_model_pkg;
       foreach (cnt[n]) cnt[n].delete();
       active = new();
       gen_cfg = active;
+      format_cfg = active;
+      format_prev = active;
+      format_lo = -(1 << 24);
+      format_hi = -(1 << 24);
       reset_release = c + 1;
     endfunction
 
@@ -327,6 +342,7 @@ package mfh_top_tb_model_pkg;
           s = new(q, i, active);
           if (s.w_ns < t_lo) break;
           stat_holdoff++;
+          hit("symbol_skipped_in_holdoff");
           count(C_ABANDONED, c, cycle_estimate(c, s.w_ns) + COUNT_SLACK);
         end
       end
@@ -391,6 +407,7 @@ package mfh_top_tb_model_pkg;
         if (have_last && (s.w_ns <= last_w || s.c_ns <= last_c || s.f_ns <= last_f ||
                           s.p_ns <= last_p || s.s_ns <= last_s)) begin
           stat_order_skips++;
+          hit("symbol_dropped_by_order_rule");
           count(C_ABANDONED, c - 4096, cycle_estimate(c, s.w_ns) + COUNT_SLACK);
           continue;
         end
@@ -429,8 +446,8 @@ package mfh_top_tb_model_pkg;
     function void underrun_check(tb_sym s, int c);
       if (fr_active && fr_writing && fr_sym == s) begin
         fr_writing = 0;
-        fr_cut = 1;
         count(C_DL_UNDERRUN, c, c + COUNT_SLACK);
+        hit("underrun");
       end else if (c - s.c_last_write < WRITE_SLACK) begin
         undecided(c, $sformatf(
                   "symbol %0d: rows written %0d cycles before its slot left RECEIVING",
@@ -491,15 +508,16 @@ package mfh_top_tb_model_pkg;
                         ));
             s.abandoned = 1;
             stat_no_slot++;
+            hit("symbol_dropped_by_slot_rule");
             count(C_ABANDONED, c, c + COUNT_SLACK);
           end
         end
         if (!s.has_slot || s.abandoned) continue;
         if (!s.closed && now_ns >= s.c_ns) s.closed = 1;
         if (!s.prefetched && now_ns >= s.f_ns) begin
-          s.c_prefetch = c;
           if (last_play_end >= c) begin
             stat_guard++;
+            hit("symbol_dropped_by_playout_rule");
             abandon(s, c);
             continue;
           end
@@ -513,7 +531,9 @@ package mfh_top_tb_model_pkg;
         end
         if (s.prefetched && !s.started && now_ns >= s.p_ns) begin
           s.started = 1;
-          s.c_play = c;
+          hit($sformatf("playout_layers_%0d", s.cfg.layers()));
+          if (stat_played > 0 && s.label < last_played_label) hit("symbol_number_wrap");
+          last_played_label = s.label;
           s.beat = 0;
           if (playing != null) error(c, "model: two play-outs at once");
           playing = s;
@@ -582,6 +602,7 @@ package mfh_top_tb_model_pkg;
       s.beat++;
       if (abort_now) begin
         stat_aborted++;
+        hit("aborted_playout");
         playing = null;
         last_play_end = c;
       end else if (s.beat == k_total) begin
@@ -594,6 +615,17 @@ package mfh_top_tb_model_pkg;
     endfunction
 
     // INGRESS
+    function bit format_ok(tb_cfg cfg, mfh_hdr_t h, bit last, logic [KEEP_W-1:0] keep);
+      if (h.ethertype != 16'(cfg.ethertype())) return 0;
+      if (!(h.msg inside {MSG_DL_UPLANE, MSG_DL_CPLANE, MSG_UL_CPLANE})) return 0;
+      if (h.stream > 15) return 0;
+      if (h.prb_count == 0) return 0;
+      if (h.msg == MSG_DL_UPLANE && 18 + 48 * int'(h.prb_count) > int'(cfg.mtu())) return 0;
+      if (h.msg != MSG_DL_UPLANE && !(last && $countones(keep) >= 32 && $countones(keep) <= 60))
+        return 0;
+      return 1;
+    endfunction
+
     function mfh_rx_outcome_e decide(int c, mfh_hdr_t h, bit last, logic [KEEP_W-1:0] keep);
       int unsigned cls, stream, entry, start, cnt_prb;
       int unsigned distance;
@@ -604,14 +636,10 @@ package mfh_top_tb_model_pkg;
       fr_sym = null;
 
       // format
-      if (h.ethertype != 16'(active.ethertype())) return RX_MALFORMED;
-      if (!(h.msg inside {MSG_DL_UPLANE, MSG_DL_CPLANE, MSG_UL_CPLANE})) return RX_MALFORMED;
-      if (h.stream > 15) return RX_MALFORMED;
-      if (h.prb_count == 0) return RX_MALFORMED;
-      if (h.msg == MSG_DL_UPLANE && 18 + 48 * int'(h.prb_count) > int'(active.mtu()))
-        return RX_MALFORMED;
-      if (h.msg != MSG_DL_UPLANE && !(last && $countones(keep) >= 32 && $countones(keep) <= 60))
-        return RX_MALFORMED;
+      if (c >= format_lo && c < format_hi &&
+          format_ok(format_prev, h, last, keep) != format_ok(format_cfg, h, last, keep))
+        undecided(c, "format check of a frame while a new EtherType or MTU becomes active");
+      if (!format_ok(c >= format_lo ? format_cfg : format_prev, h, last, keep)) return RX_MALFORMED;
       fr_header_ok = 1;
 
       // sequence, updated for every well-formed frame
@@ -643,8 +671,16 @@ package mfh_top_tb_model_pkg;
         // while the timebase aligns every such frame is early
         if (c < align_cycle + 128)
           undecided(c, "frame for a past symbol while the timebase aligns");
+        foreach (syms[n])
+        if (syms[n].label == int'(h.symbol) && syms[n].has_slot && syms[n].closed && block_time(
+                c - 1
+            ) < syms[n].c_ns)
+          hit("frame_on_window_close_cycle");
         return RX_LATE;
       end
+
+      if (c == s.c_open) hit("frame_on_window_open_cycle");
+      if (block_time(c + 1) >= s.c_ns) hit("frame_on_window_last_cycle");
 
       // range against the symbol's own snapshot
       start   = int'(h.start_prb);
@@ -682,6 +718,8 @@ package mfh_top_tb_model_pkg;
       s.dl[entry].next = 16'(start + cnt_prb);
       fr_writing = 1;
       fr_sym = s;
+      hit($sformatf("write_rotation_%0d", (12 * start - 8 + stream + 16) % 16));
+      if (start + cnt_prb == 275) hit("packet_ending_in_prb_274");
       return RX_ACCEPT_U;
     endfunction
 
@@ -706,7 +744,6 @@ package mfh_top_tb_model_pkg;
         fr_active = 1;
         fr_first = c;
         fr_beats = 0;
-        fr_cut = 0;
         fr_hdr = hdr_unpack(r.ax_data);
         fr_outcome = decide(c, fr_hdr, r.ax_last, r.ax_keep);
       end
@@ -723,6 +760,7 @@ package mfh_top_tb_model_pkg;
         count(C_RX_FRAMES, fr_first, c + COUNT_SLACK);
         count(outcome_counter(fr_outcome), fr_first, c + COUNT_SLACK);
         stat_frames[int'(fr_outcome)]++;
+        hit($sformatf("outcome_%s", fr_outcome.name()));
         fr_active  = 0;
         fr_writing = 0;
       end
@@ -755,6 +793,12 @@ package mfh_top_tb_model_pkg;
               abandon_all(c);
               running = 0;
             end
+          end
+          EV_FORMAT: begin
+            format_prev = format_cfg;
+            format_cfg = ev.cfg;
+            format_lo = ev.cycle;
+            format_hi = int'(ev.index);
           end
           EV_ACTIVE: begin
             active  = ev.cfg;

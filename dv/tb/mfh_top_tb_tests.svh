@@ -669,7 +669,10 @@ task t_random();
   layers = $urandom_range(1, 16);
   c = small_cfg(prbs, layers);
   if ($urandom_range(1)) c.w[W_MTU] = 600;
-  $display("INFO %s carrier %0d PRBs, %0d layers, MTU %0d", test_name, prbs, layers, c.mtu());
+  if ($urandom_range(1)) c.w[W_ETHERTYPE] = 'hAEFE;
+  frame_ethertype = c.ethertype();
+  $display("INFO %s carrier %0d PRBs, %0d layers, MTU %0d, EtherType %04x", test_name, prbs,
+           layers, c.mtu(), c.ethertype());
   bring_up(c);
   s = sym(enable_q, enable_i);
   for (int n = 0; n < 28; n++) begin
@@ -697,8 +700,15 @@ task t_random();
         // two descriptors for one entry
         send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l)), cw, 0, gap);
         send(cplane(2, l, s.label, sec ^ 8'h40, st, cnt, next_seq(2, l)), cw, 0, gap);
-      end else if (kind < 65) begin
+      end else if (kind < 63) begin
         send_section(l, s, sec, st, cnt, c.max_pkt_prbs(), cw, gap, 0);
+      end else if (kind < 65) begin
+        // outside the symbol's snapshot: a stream at or above L, or PRBs past the carrier
+        if (layers < 16) begin
+          int unsigned hi = $urandom_range(layers, 15);
+          send(cplane(2, hi, s.label, sec, st, cnt, next_seq(2, hi)), cw, 0, gap);
+        end
+        send(uplane(l, s.label, sec, st, prbs - st + 1, next_seq(1, l)), cw, 0, gap);
       end else if (kind < 70) begin
         send(uplane(l, s.label, sec, st, cnt, next_seq(1, l)), cw, 0, gap);
       end else if (kind < 75) begin
@@ -721,7 +731,7 @@ task t_random();
       end else if (kind < 94) begin
         send(cplane(3, l, s.label, sec, st, cnt, next_seq(3, l)), cw, 0, gap);
       end else if (kind < 96) begin
-        send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l), 60, 'h8100), cw, 0, gap);
+        send(cplane(2, l, s.label, sec, st, cnt, next_seq(2, l), 60, 'h88B6), cw, 0, gap);
       end else if (kind < 98) begin
         send(cplane($urandom_range(4, 9), l, s.label, sec, st, cnt, 0), cw, 0, gap);
       end else begin
@@ -729,8 +739,196 @@ task t_random();
         send(cplane(2, l, s.label, sec, st, 0, next_seq(2, l)), cw, 0, gap);
       end
     end
+    // a descriptor that may meet the closing cycle of the window
+    begin
+      int unsigned l = $urandom_range(0, layers - 1);
+      send(cplane(2, l, s.label, $urandom_range(0, 255), 0, 1, next_seq(2, l)),
+           cycle_at(s.c_ns) + $urandom_range(0, 4) - 2);
+    end
     s = sym_after(s);
   end
+  wait_played(s);
+  read_counters();
+  frame_ethertype = 'h88B5;
+endtask
+
+// Every descriptor of a symbol in consecutive cycles, then one-PRB packets
+// back to back, some right behind their own descriptor
+task t_descriptor_burst();
+  tb_cfg c;
+  tb_sym s;
+  int cw;
+  c = small_cfg(8, 16);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 3; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns);
+    for (int l = 0; l < 16; l++)
+    for (int e = 0; e < 4; e++)
+    send(cplane(2, l, s.label, e, 2 * e, 2, next_seq(2, l)), cw + 4 * l + e, 1);
+    for (int l = 0; l < 16; l++)
+    for (int e = 0; e < 4; e++) begin
+      send(uplane(l, s.label, e, 2 * e, 1, next_seq(1, l)));
+      send(uplane(l, s.label, e, 2 * e + 1, 1, next_seq(1, l)));
+    end
+    // a descriptor and its packet in consecutive cycles on the opening of the next symbol
+    s = sym_after(s);
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns);
+    for (int l = 0; l < 16; l++) begin
+      send(cplane(2, l, s.label, 1, 0, 8, next_seq(2, l)), cw + 9 * l, 1);
+      send(uplane(l, s.label, 1, 0, 8, next_seq(1, l)), cw + 9 * l + 1, 1);
+    end
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+  expect_counter(C_RX_ACCEPT_U, 3 * (128 + 16));
+  expect_counter(C_RX_ACCEPT_C, 3 * (64 + 16));
+endtask
+
+// A time step while a committed set waits for its slot boundary
+task t_step_pending_commit();
+  tb_cfg c, c2;
+  tb_sym s, n2;
+  longint unsigned first_q;
+  c = small_cfg(8, 4);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 3);
+  c2 = c.copy();
+  c2.set_carrier(8, 8);
+  n2 = sym(s.q + 9, 5);
+  first_q = n2.q;
+  fork
+    begin
+      traffic_safe = c;
+      commit_ok(c2);
+    end
+    begin
+      wait_cycles(60);
+      timeline_step(vif.cyc + 2, n2.w_ns - HOLDOFF_NS - 2);
+    end
+  join
+  traffic_safe = null;
+  if (last_applied_slot != first_q + 1)
+    bench_error($sformatf(
+                "set applied at slot %0d, expected %0d, the first boundary after the step",
+                last_applied_slot,
+                first_q + 1
+                ));
+  s = sym(first_q + 1, 0, c2);
+  run_symbols(s, 4);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_TIME_STEPS, 1);
+endtask
+
+// Random time steps forward and back under random traffic
+task t_random_steps();
+  tb_cfg c;
+  tb_sym s, n2;
+  int unsigned prbs, layers;
+  prbs   = $urandom_range(4, 40);
+  layers = $urandom_range(1, 16);
+  c      = small_cfg(prbs, layers);
+  c.w[W_RX_EARLY] = 2200;
+  $display("INFO %s carrier %0d PRBs, %0d layers", test_name, prbs, layers);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int episode = 0; episode < 8; episode++) begin
+    int cs;
+    longint signed jump_slots;
+    run_symbols(s, $urandom_range(1, 4), $urandom_range(0, 20));
+    wait_tx_idle();
+    wait_cycles($urandom_range(20, 4000));
+    // keep the step cycle off every instant by a few cycles
+    while (instants_near(vif.cyc + 6, vif.cyc + 16, 0)) wait_cycles(1);
+    cs = vif.cyc + 4;
+    jump_slots = longint'($urandom_range(0, 12)) - 3;
+    n2 = sym(longint'(s.q) + jump_slots, $urandom_range(0, 13));
+    timeline_step(cs, n2.w_ns - HOLDOFF_NS - $urandom_range(1, 5000));
+    s = n2;
+    while (cycle_at(s.w_ns) < cs + int'(TIME_LATENCY) + 3530) s = sym_after(s);
+  end
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+endtask
+
+// Random carrier, layer count and MTU committed under traffic, some refused
+task t_random_commits();
+  tb_cfg c, next;
+  tb_sym s;
+  int stop;
+  c = small_cfg($urandom_range(4, 24), $urandom_range(1, 16));
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  traffic_stop = 0;
+  traffic_gap = 10;
+  traffic_desc_mask = 16'hFFFF;
+  traffic_data_mask = 16'h7FFF;
+  stop = cycle_at(s.w_ns) + 7 * 21504;
+  fork
+    traffic_loop(s, stop);
+    begin
+      for (int k = 0; k < 5; k++) begin
+        int code;
+        longint unsigned slot;
+        wait_cycles($urandom_range(2000, 12000));
+        next = small_cfg($urandom_range(4, 24), $urandom_range(1, 16));
+        if ($urandom_range(3) == 0) next.w[W_MTU] = $urandom_range(300, 1500);
+        if ($urandom_range(4) == 0) next.set_carrier(300, 4);
+        traffic_safe = small_cfg(next.prbs() < c.prbs() ? next.prbs() : c.prbs(),
+                                 next.layers() < c.layers() ? next.layers() : c.layers());
+        traffic_safe.w[W_MTU] = next.mtu() < c.mtu() ? next.mtu() : c.mtu();
+        $display("INFO %s commit %0d PRBs, %0d layers, MTU %0d", test_name, next.prbs(), next.layers(),
+                 next.mtu());
+        commit(next, code, slot);
+        if (code == 0) c = next;
+        else write_shadows(c);
+      end
+    end
+  join
+  traffic_safe = null;
+  wait_cycles(2000);
+  read_counters();
+endtask
+
+// One CTRL write that sets COMMIT and changes ENABLE, both ways
+task t_ctrl_enable_commit();
+  tb_cfg a, b, c3;
+  tb_sym s;
+  int code;
+  longint unsigned slot;
+  logic [31:0] v;
+  a = small_cfg(8, 4);
+  bring_up(a);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 3);
+  wait_played(s);
+  // ENABLE cleared with COMMIT: the schedule stops, then the set applies at once
+  b = small_cfg(12, 6);
+  wait_quiet();
+  commit(b, code, slot, 0);
+  if (code != 0) bench_error($sformatf("set refused with code %0d", code));
+  reg_read(A_STATUS, v);
+  if (v[0]) bench_error("STATUS.RUNNING high after ENABLE was cleared");
+  reg_read(A_ACTIVE + 4 * W_CARRIER, v);
+  if (v !== b.w[W_CARRIER]) bench_error($sformatf("active CARRIER 0x%0x after a commit while stopping", v));
+  // ENABLE set with COMMIT: the enable comes first, the set waits for a slot boundary
+  c3 = small_cfg(8, 16);
+  traffic_safe = small_cfg(8, 6);
+  commit(c3, code, slot, 1);
+  if (code != 0) bench_error($sformatf("set refused with code %0d", code));
+  if (slot <= enable_q)
+    bench_error($sformatf("set applied at slot %0d, not after the first scheduled slot %0d", slot, enable_q));
+  traffic_safe = null;
+  s = sym(slot, 0, c3);
+  run_symbols(s, 4);
   wait_played(s);
   read_counters();
 endtask
@@ -1005,7 +1203,7 @@ task run_test(string name);
     "top_step_playout": t_step_playout();
     "top_wrap_high_time": t_wrap_high_time();
     "top_reset_traffic": t_reset_traffic();
-    "top_random_1", "top_random_2", "top_random_3": t_random();
+    "top_random_1", "top_random_2", "top_random_3", "top_random_4", "top_random_5": t_random();
     "top_cplane_padding": t_cplane_padding();
     "top_back_to_back": t_back_to_back();
     "top_period_change": t_period_change();
@@ -1015,6 +1213,11 @@ task run_test(string name);
     "top_full_carrier": t_full_carrier();
     "top_stalled_packet_reuse": t_stalled_packet_reuse();
     "top_prefetch_on_last_beat": t_prefetch_on_last_beat();
+    "top_descriptor_burst": t_descriptor_burst();
+    "top_step_pending_commit": t_step_pending_commit();
+    "top_ctrl_enable_commit": t_ctrl_enable_commit();
+    "top_random_steps_1", "top_random_steps_2": t_random_steps();
+    "top_random_commits_1", "top_random_commits_2": t_random_commits();
     default: bench_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -38,5 +38,19 @@ for name in $(grep -v '^#' "$list" | awk 'NF {print $1}'); do
   echo "$line"
   if [[ $line == PASS* ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 done
+# cover points of the test plan, summed over every test that ran
+cat "$out"/logs/*.log 2> /dev/null | awk '/^COVER / {hits[$2] += $3} END {for (n in hits) print n, hits[n]}' \
+  | sort > "$out/cover.txt"
+missing=$(awk '$2 == 0 {printf " %s", $1}' "$out/cover.txt")
+if [[ ! -s "$out/cover.txt" ]]; then
+  echo "FAIL top_cover_points no cover report"
+  failed=$((failed + 1))
+elif [[ -n "$missing" ]]; then
+  echo "FAIL top_cover_points not hit:$missing"
+  failed=$((failed + 1))
+else
+  echo "PASS top_cover_points"
+  passed=$((passed + 1))
+fi
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -1,5 +1,3 @@
-# Top-level testbench against the reference model.
-
 TB_DIR     := dv/tb
 TB_BUILD   := $(BUILD)/tb
 TB_SRCS    := $(TB_DIR)/mfh_top_tb_cfg_pkg.sv $(TB_DIR)/mfh_top_tb_frame_pkg.sv \

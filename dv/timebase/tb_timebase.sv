@@ -387,9 +387,12 @@ module tb_timebase;
   endtask
 
   // Enable in cycle c: the timebase sees it in c, so T_a is the block time of c
+  int unsigned enable_cycle = 0;
+
   task automatic enable_now(output longint unsigned align_time);
-    enable     = 1'b1;
-    align_time = block_at[cycle];
+    enable       = 1'b1;
+    align_time   = block_at[cycle];
+    enable_cycle = cycle;
   endtask
 
   // Check what each event kind saw since tracking was cleared

@@ -23,6 +23,9 @@ task automatic test_align_high_time();
   first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
   run_for_ns(3 * 42000);
   check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "enable");
+  if (apply_cycle > enable_cycle + 100) begin
+    fail_check($sformatf("alignment took %0d cycles", apply_cycle - enable_cycle));
+  end
   if (skipped != 0) fail_check($sformatf("%0d symbols counted at enable", skipped));
   if (!running) fail_check("not running");
   if (apply_count != 1 || apply_slot != SLOT_NUM_W'(q0)) begin
@@ -137,21 +140,24 @@ task automatic test_enable_clear();
   end_test("timebase_enable_clear");
 endtask
 
-// Order rule: symbols of the new set whose W or P lies before the previous one's
+// Order rule: a symbol of the new set any of whose five instants lies at or
+// before the same instant of the symbol scheduled just before it is skipped
 function automatic int unsigned order_skips(mfh_cfg_t old_cfg, longint unsigned old_q,
                                             int unsigned old_i, mfh_cfg_t new_cfg,
                                             longint unsigned new_q,
                                             output int unsigned first_i);
-  longint unsigned prev_open;
-  longint unsigned prev_play;
-  int unsigned     n;
-  prev_open = instant_of(old_cfg, EV_OPEN, old_q, old_i);
-  prev_play = instant_of(old_cfg, EV_PLAYOUT, old_q, old_i);
-  n         = 0;
-  first_i   = 0;
+  int unsigned n;
+  n       = 0;
+  first_i = 0;
   for (int unsigned i = 0; i < SYMBOLS_PER_SLOT; i++) begin
-    if (instant_of(new_cfg, EV_OPEN, new_q, i) < prev_open ||
-        instant_of(new_cfg, EV_PLAYOUT, new_q, i) < prev_play) begin
+    bit behind;
+    behind = 1'b0;
+    for (int unsigned k = 0; k < EVENTS; k++) begin
+      if (instant_of(new_cfg, k, new_q, i) <= instant_of(old_cfg, k, old_q, old_i)) begin
+        behind = 1'b1;
+      end
+    end
+    if (behind) begin
       n++;
     end else begin
       first_i = i;
@@ -225,6 +231,10 @@ task automatic test_normal_cp();
   first_open_after(cfg_a, align_time + STEP_HOLDOFF_NS, q0, i0);
   run_for_ns(600000);
   check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "normal cp");
+  if (apply_count != 1 || apply_slot != SLOT_NUM_W'(q0) || apply_cycle > enable_cycle + 100) begin
+    fail_check($sformatf("first slot %0d reported %0d cycles after enable", apply_slot,
+                         apply_cycle - enable_cycle));
+  end
   end_test("timebase_normal_cp");
 endtask
 
@@ -275,4 +285,9 @@ task automatic run_tests();
   check_change(changed, 0, "timebase_same_period_change");
   changed = make_cfg(42000, 3000, 8, 8500);
   check_change(changed, 2, "timebase_order_rule");
+  changed = make_cfg(42000, 3000, 8, 4500);
+  check_change(changed, 1, "timebase_order_rule_equal");
+  changed = make_cfg(42000, 3000, 8, 1500);
+  changed.rx_late_ns = 4500;
+  check_change(changed, 1, "timebase_order_rule_close");
 endtask

@@ -1,18 +1,17 @@
-// Placement properties of the corner-turn skew and address functions.
 module ctb_addr_props #(
-  parameter int unsigned LANES_P  = 16,
-  parameter int unsigned MAX_K_P  = 3300,
-  parameter int unsigned KS_W_P   = 13,
-  parameter logic [5:0]  PROPS_P  = '1,  // properties asserted in a proof run
-  localparam int unsigned SHIFT_W = $clog2(LANES_P),
-  localparam int unsigned ROW_WORDS_P = (MAX_K_P + LANES_P - 1) / LANES_P,
-  localparam int unsigned AW_P    = $clog2(LANES_P * ROW_WORDS_P),
-  localparam int unsigned ACCESSES = 4  // two rows, two columns
+    parameter int unsigned LANES_P = 16,
+    parameter int unsigned MAX_K_P = 3300,
+    parameter int unsigned KS_W_P = 13,
+    parameter logic [5:0] PROPS_P = '1,  // properties asserted in a proof run
+    localparam int unsigned SHIFT_W = $clog2(LANES_P),
+    localparam int unsigned ROW_WORDS_P = (MAX_K_P + LANES_P - 1) / LANES_P,
+    localparam int unsigned AW_P = $clog2(LANES_P * ROW_WORDS_P),
+    localparam int unsigned ACCESSES = 4  // two rows, two columns
 ) (
-  input logic                                clk_i,
-  input logic [ACCESSES-1:0][SHIFT_W-1:0]    layer_i,
-  input logic [ACCESSES-1:0][KS_W_P-1:0]     k_i,
-  input logic [ACCESSES-1:0][LANES_P-1:0]    lane_en_i
+    input logic                             clk_i,
+    input logic [ACCESSES-1:0][SHIFT_W-1:0] layer_i,
+    input logic [ACCESSES-1:0][ KS_W_P-1:0] k_i,
+    input logic [ACCESSES-1:0][LANES_P-1:0] lane_en_i
 );
 
   `include "mfh_assert.svh"
@@ -22,7 +21,7 @@ module ctb_addr_props #(
   logic [ACCESSES-1:0][LANES_P-1:0]              lane_valid;
   logic [ACCESSES-1:0][SHIFT_W-1:0]              shift;
   logic [ACCESSES-1:0][LANES_P-1:0]              bank_en;
-  logic [ACCESSES-1:0][LANES_P-1:0][AW_P-1:0]    bank_addr;
+  logic [ACCESSES-1:0][LANES_P-1:0][   AW_P-1:0] bank_addr;
   logic [ACCESSES-1:0][LANES_P-1:0][SHIFT_W-1:0] bank_lane;
 
   // ACCESSES UNDER TEST
@@ -36,29 +35,29 @@ module ctb_addr_props #(
     end
 
     mfh_ctb_addr #(
-      .ROW_FORMAT(a < 2),
-      .LANES_P   (LANES_P),
-      .LAYERS_P  (LANES_P),
-      .MAX_K_P   (MAX_K_P),
-      .KS_W_P    (KS_W_P)
+        .ROW_FORMAT(a < 2),
+        .LANES_P   (LANES_P),
+        .LAYERS_P  (LANES_P),
+        .MAX_K_P   (MAX_K_P),
+        .KS_W_P    (KS_W_P)
     ) u_addr (
-      .layer_i     (layer_i[a]),
-      .k_i         (k_i[a]),
-      .lane_en_i   (lane_en_i[a]),
-      .lane_valid_o(lane_valid[a]),
-      .shift_o     (shift[a]),
-      .bank_en_o   (bank_en[a]),
-      .bank_addr_o (bank_addr[a])
+        .layer_i     (layer_i[a]),
+        .k_i         (k_i[a]),
+        .lane_en_i   (lane_en_i[a]),
+        .lane_valid_o(lane_valid[a]),
+        .shift_o     (shift[a]),
+        .bank_en_o   (bank_en[a]),
+        .bank_addr_o (bank_addr[a])
     );
 
     mfh_rotator #(
-      .LANES_P(LANES_P),
-      .LANE_W (SHIFT_W),
-      .LEFT   (1'b1)
+        .LANES_P(LANES_P),
+        .LANE_W (SHIFT_W),
+        .LEFT   (1'b1)
     ) u_route (
-      .data_i (lane_number),
-      .shift_i(shift[a]),
-      .data_o (bank_lane[a])
+        .data_i (lane_number),
+        .shift_i(shift[a]),
+        .data_o (bank_lane[a])
     );
   end
 
@@ -84,11 +83,11 @@ module ctb_addr_props #(
 
   // PROPERTIES
   logic lanes_in_range;  // a lane is valid exactly when enabled and inside 0..MAX_K-1
-  logic routing_ok;      // every bank is enabled exactly when its lane is valid
+  logic routing_ok;  // every bank is enabled exactly when its lane is valid
   logic lanes_distinct;  // no two banks take the same lane
-  logic skew_ok;         // every enabled bank is the element's own bank
-  logic address_ok;      // every enabled bank gets the element's own word
-  logic injective;       // two accesses never put different elements on one word
+  logic skew_ok;  // every enabled bank is the element's own bank
+  logic address_ok;  // every enabled bank gets the element's own word
+  logic injective;  // two accesses never put different elements on one word
 
   always_comb begin
     lanes_in_range = 1'b1;
@@ -99,7 +98,7 @@ module ctb_addr_props #(
     injective      = 1'b1;
     for (int a = 0; a < ACCESSES; a++) begin
       for (int lane = 0; lane < LANES_P; lane++) begin
-        k_t  k;
+        k_t   k;
         logic in_range;
         k = element_k(a, SHIFT_W'(lane));
         in_range = lane_en_i[a][lane] && (k >= 0) && (k < k_t'(MAX_K_P));
@@ -113,8 +112,10 @@ module ctb_addr_props #(
           if (bank_lane[a][other] == lane) lanes_distinct = 1'b0;
         end
         if (bank_en[a][bank]) begin
-          if (spec_bank(element_layer(a, lane), element_k(a, lane)) != SHIFT_W'(bank)) skew_ok = 1'b0;
-          if (spec_addr(element_layer(a, lane), element_k(a, lane)) != bank_addr[a][bank]) address_ok = 1'b0;
+          if (spec_bank(element_layer(a, lane), element_k(a, lane)) != SHIFT_W'(bank))
+            skew_ok = 1'b0;
+          if (spec_addr(element_layer(a, lane), element_k(a, lane)) != bank_addr[a][bank])
+            address_ok = 1'b0;
         end
       end
     end
@@ -126,8 +127,8 @@ module ctb_addr_props #(
           logic               same_element;
           lane_a = bank_lane[a][bank];
           lane_b = bank_lane[b][bank];
-          same_element = (element_layer(a, lane_a) == element_layer(b, lane_b))
-                         && (element_k(a, lane_a) == element_k(b, lane_b));
+          same_element = (element_layer(a, lane_a) == element_layer(b, lane_b)) &&
+              (element_k(a, lane_a) == element_k(b, lane_b));
           if (bank_en[a][bank] && bank_en[b][bank] && !same_element
               && bank_addr[a][bank] == bank_addr[b][bank]) begin
             injective = 1'b0;

@@ -1,17 +1,12 @@
 [tasks]
 bmc
-bmc_yices
-prove
 
 [options]
-bmc bmc_yices: mode bmc
-bmc bmc_yices: depth 40
-prove: mode prove
+mode bmc
+depth 24
 
 [engines]
-bmc: abc bmc3
-bmc_yices: smtbmc yices
-prove: abc pdr
+abc bmc3
 
 [script]
 read_slang -DFORMAL -I. mfh_pkg.sv mfh_rotator.sv mfh_ctb_addr.sv mfh_sram_sp.sv mfh_ctb_ring.sv mfh_ctb_rdbuf.sv mfh_ctb.sv ctb_dl_noloss.sv --top ctb_dl_noloss

@@ -1,35 +1,34 @@
-// No element lost or duplicated through the DL buffer, from row write to column read.
 module ctb_dl_noloss #(
-  parameter int unsigned LANES_P  = 4,  // lanes, banks and layers
-  parameter int unsigned MAX_K_P  = 8,
-  parameter int unsigned KS_W_P   = 5,
-  parameter int unsigned RE_W_P   = 1,
-  localparam int unsigned SLOTS     = 3,
-  localparam int unsigned LAYER_W_P = $clog2(LANES_P),
-  localparam int unsigned DATA_W_P  = LANES_P * RE_W_P,
-  localparam int unsigned EXP_DEPTH = 8
+    parameter  int unsigned LANES_P   = 4,                 // lanes, banks and layers
+    parameter  int unsigned MAX_K_P   = 8,
+    parameter  int unsigned KS_W_P    = 5,
+    parameter  int unsigned RE_W_P    = 1,
+    localparam int unsigned SLOTS     = 3,
+    localparam int unsigned LAYER_W_P = $clog2(LANES_P),
+    localparam int unsigned DATA_W_P  = LANES_P * RE_W_P,
+    localparam int unsigned EXP_DEPTH = 8
 ) (
-  input logic                        clk_i,
-  input logic                        rst_ni,
-  input logic                        alloc_i,
-  input logic                        advance_i,
-  input logic [1:0]                  advance_slot_i,
-  input logic                        release_i,
-  input logic [1:0]                  release_slot_i,
-  input logic                        abandon_i,
-  input logic                        wr_valid_i,
-  input logic [1:0]                  wr_slot_i,
-  input logic [LAYER_W_P-1:0]        wr_layer_i,
-  input logic signed [KS_W_P-1:0]    wr_k_i,
-  input logic [LANES_P-1:0]          wr_lane_en_i,
-  input logic [DATA_W_P-1:0]         wr_data_i,
-  input logic                        rd_valid_i,
-  input logic [1:0]                  rd_slot_i,
-  input logic signed [KS_W_P-1:0]    rd_k_i,
-  input logic                        rd_data_ready_i,
-  // The tracked element, held constant between resets
-  input logic [LAYER_W_P-1:0]        track_layer_i,
-  input logic [KS_W_P-1:0]           track_k_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        alloc_i,
+    input logic                        advance_i,
+    input logic        [          1:0] advance_slot_i,
+    input logic                        release_i,
+    input logic        [          1:0] release_slot_i,
+    input logic                        abandon_i,
+    input logic                        wr_valid_i,
+    input logic        [          1:0] wr_slot_i,
+    input logic        [LAYER_W_P-1:0] wr_layer_i,
+    input logic signed [   KS_W_P-1:0] wr_k_i,
+    input logic        [  LANES_P-1:0] wr_lane_en_i,
+    input logic        [ DATA_W_P-1:0] wr_data_i,
+    input logic                        rd_valid_i,
+    input logic        [          1:0] rd_slot_i,
+    input logic signed [   KS_W_P-1:0] rd_k_i,
+    input logic                        rd_data_ready_i,
+    // The tracked element, held constant between resets
+    input logic        [LAYER_W_P-1:0] track_layer_i,
+    input logic        [   KS_W_P-1:0] track_k_i
 );
 
   import mfh_pkg::*;
@@ -37,57 +36,57 @@ module ctb_dl_noloss #(
   `include "mfh_assert.svh"
 
   // BUFFER UNDER TEST
-  logic                        alloc_ok;
-  logic [1:0]                  alloc_slot;
-  mfh_slot_state_e [SLOTS-1:0] slot_state;
-  logic [SLOTS-1:0][SYM_W-1:0] slot_symbol;
-  logic [2:0]                  abandoned;
-  logic                        ready;
-  logic                        wr_discard;
-  logic                        rd_ready;
-  logic [DATA_W_P-1:0]         rd_data;
-  logic                        rd_data_valid;
-  logic                        rd_discard;
+  logic                                      alloc_ok;
+  logic            [         1:0]            alloc_slot;
+  mfh_slot_state_e [   SLOTS-1:0]            slot_state;
+  logic            [   SLOTS-1:0][SYM_W-1:0] slot_symbol;
+  logic            [         2:0]            abandoned;
+  logic                                      ready;
+  logic                                      wr_discard;
+  logic                                      rd_ready;
+  logic            [DATA_W_P-1:0]            rd_data;
+  logic                                      rd_data_valid;
+  logic                                      rd_discard;
 
   mfh_ctb #(
-    .SLOTS     (SLOTS),
-    .WRITE_ROWS(1'b1),
-    .LANES_P   (LANES_P),
-    .MAX_K_P   (MAX_K_P),
-    .RE_W_P    (RE_W_P),
-    .KS_W_P    (KS_W_P)
+      .SLOTS     (SLOTS),
+      .WRITE_ROWS(1'b1),
+      .LANES_P   (LANES_P),
+      .MAX_K_P   (MAX_K_P),
+      .RE_W_P    (RE_W_P),
+      .KS_W_P    (KS_W_P)
   ) u_ctb (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .alloc_i        (alloc_i),
-    .alloc_symbol_i ('0),
-    .alloc_ok_o     (alloc_ok),
-    .alloc_slot_o   (alloc_slot),
-    .advance_i      (advance_i),
-    .advance_slot_i (advance_slot_i),
-    .release_i      (release_i),
-    .release_slot_i (release_slot_i),
-    .abandon_i      (abandon_i),
-    .slot_state_o   (slot_state),
-    .slot_symbol_o  (slot_symbol),
-    .abandoned_o    (abandoned),
-    .ready_o        (ready),
-    .wr_valid_i     (wr_valid_i),
-    .wr_slot_i      (wr_slot_i),
-    .wr_layer_i     (wr_layer_i),
-    .wr_k_i         (wr_k_i),
-    .wr_lane_en_i   (wr_lane_en_i),
-    .wr_data_i      (wr_data_i),
-    .wr_discard_o   (wr_discard),
-    .rd_valid_i     (rd_valid_i),
-    .rd_ready_o     (rd_ready),
-    .rd_slot_i      (rd_slot_i),
-    .rd_layer_i     ('0),
-    .rd_k_i         (rd_k_i),
-    .rd_data_o      (rd_data),
-    .rd_data_valid_o(rd_data_valid),
-    .rd_data_ready_i(rd_data_ready_i),
-    .rd_discard_o   (rd_discard)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (alloc_i),
+      .alloc_symbol_i ('0),
+      .alloc_ok_o     (alloc_ok),
+      .alloc_slot_o   (alloc_slot),
+      .advance_i      (advance_i),
+      .advance_slot_i (advance_slot_i),
+      .release_i      (release_i),
+      .release_slot_i (release_slot_i),
+      .abandon_i      (abandon_i),
+      .slot_state_o   (slot_state),
+      .slot_symbol_o  (slot_symbol),
+      .abandoned_o    (abandoned),
+      .ready_o        (ready),
+      .wr_valid_i     (wr_valid_i),
+      .wr_slot_i      (wr_slot_i),
+      .wr_layer_i     (wr_layer_i),
+      .wr_k_i         (wr_k_i),
+      .wr_lane_en_i   (wr_lane_en_i),
+      .wr_data_i      (wr_data_i),
+      .wr_discard_o   (wr_discard),
+      .rd_valid_i     (rd_valid_i),
+      .rd_ready_o     (rd_ready),
+      .rd_slot_i      (rd_slot_i),
+      .rd_layer_i     ('0),
+      .rd_k_i         (rd_k_i),
+      .rd_data_o      (rd_data),
+      .rd_data_valid_o(rd_data_valid),
+      .rd_data_ready_i(rd_data_ready_i),
+      .rd_discard_o   (rd_discard)
   );
 
   logic unused_outputs;
@@ -95,13 +94,13 @@ module ctb_dl_noloss #(
 
   // ACCESSES AT THEIR BANK-ENABLE CYCLE
   // Both pipelines reach the banks two cycles after the request.
-  logic                     wr1_valid_q, wr2_valid_q;
-  logic [1:0]               wr1_slot_q, wr2_slot_q;
-  logic [LAYER_W_P-1:0]     wr1_layer_q, wr2_layer_q;
+  logic wr1_valid_q, wr2_valid_q;
+  logic [1:0] wr1_slot_q, wr2_slot_q;
+  logic [LAYER_W_P-1:0] wr1_layer_q, wr2_layer_q;
   logic signed [KS_W_P-1:0] wr1_k_q, wr2_k_q;
-  logic [LANES_P-1:0]       wr1_lane_en_q, wr2_lane_en_q;
-  logic                     rd1_valid_q, rd2_valid_q;
-  logic [1:0]               rd1_slot_q, rd2_slot_q;
+  logic [LANES_P-1:0] wr1_lane_en_q, wr2_lane_en_q;
+  logic rd1_valid_q, rd2_valid_q;
+  logic [1:0] rd1_slot_q, rd2_slot_q;
   logic signed [KS_W_P-1:0] rd1_k_q, rd2_k_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,8 +137,8 @@ module ctb_dl_noloss #(
   // write carries ones in the lane of element (track_layer_i, track_k_i) and
   // zeros elsewhere. A read must then show ones exactly where that element
   // was last written, so an element that is lost or lands twice is seen.
-  logic [LANES_P-1:0]  write_marks;  // lanes of the request that hold the element
-  logic [LANES_P-1:0]  landed_marks;
+  logic [LANES_P-1:0] write_marks;  // lanes of the request that hold the element
+  logic [LANES_P-1:0] landed_marks;
 
   function automatic logic [LANES_P-1:0] row_marks(logic [LAYER_W_P-1:0] layer,
                                                    logic signed [KS_W_P-1:0] k_start);
@@ -180,13 +179,13 @@ module ctb_dl_noloss #(
     logic                discard;
   } expect_t;
 
-  expect_t                      expect_q[EXP_DEPTH];
-  logic [$clog2(EXP_DEPTH):0]   expect_count_q;
-  logic [$clog2(EXP_DEPTH)-1:0] expect_head_q;
-  logic [$clog2(EXP_DEPTH)-1:0] expect_tail_q;
-  expect_t                      expect_new;
-  logic                         read_granted;
-  logic                         pop;
+  expect_t                         expect_q       [EXP_DEPTH];
+  logic    [  $clog2(EXP_DEPTH):0] expect_count_q;
+  logic    [$clog2(EXP_DEPTH)-1:0] expect_head_q;
+  logic    [$clog2(EXP_DEPTH)-1:0] expect_tail_q;
+  expect_t                         expect_new;
+  logic                            read_granted;
+  logic                            pop;
 
   assign read_granted       = (rd2_slot_q < 2'(SLOTS)) && (slot_state[rd2_slot_q] == SLOT_PLAYING);
   assign expect_new.discard = !read_granted;
@@ -194,7 +193,9 @@ module ctb_dl_noloss #(
     expect_new.data = '0;
     for (int lane = 0; lane < LANES_P; lane++) begin
       if (read_granted && shadow_q[rd2_slot_q] && (lane == int'(track_layer_i))
-          && ((KS_W_P + 1)'(rd2_k_q) == $signed({1'b0, track_k_i}))) begin
+          && ((KS_W_P + 1)'(rd2_k_q) == $signed(
+              {1'b0, track_k_i}
+          ))) begin
         expect_new.data[lane*RE_W_P+:RE_W_P] = '1;
       end
     end
@@ -213,8 +214,11 @@ module ctb_dl_noloss #(
       if (pop) begin
         expect_head_q <= expect_head_q + 1'b1;
       end
-      expect_count_q <= expect_count_q + ($clog2(EXP_DEPTH) + 1)'(rd2_valid_q)
-                        - ($clog2(EXP_DEPTH) + 1)'(pop);
+      expect_count_q <= expect_count_q + ($clog2(
+          EXP_DEPTH
+      ) + 1)'(rd2_valid_q) - ($clog2(
+          EXP_DEPTH
+      ) + 1)'(pop);
     end
   end
 
@@ -225,12 +229,12 @@ module ctb_dl_noloss #(
   end
 
   // PROPERTIES
-  expect_t     head;
-  logic        data_follows;    // write data follows the marking rule (assumed)
-  logic        beat_expected;   // no beat comes out without a request behind it
-  logic        beat_correct;    // every lane and the discard flag match
-  logic        discard_correct; // wr_discard_o marks exactly the writes that did not land
-  logic        none_lost;       // outstanding beats never exceed the buffer's credits
+  expect_t head;
+  logic    data_follows;  // write data follows the marking rule (assumed)
+  logic    beat_expected;  // no beat comes out without a request behind it
+  logic    beat_correct;  // every lane and the discard flag match
+  logic    discard_correct;  // wr_discard_o marks exactly the writes that did not land
+  logic    none_lost;  // outstanding beats never exceed the buffer's credits
 
   always_comb begin
     data_follows = 1'b1;
@@ -246,9 +250,9 @@ module ctb_dl_noloss #(
   assign none_lost       = expect_count_q <= 6;
 
 `ifdef FORMAL
-  logic                     started_q = 1'b0;
-  logic [LAYER_W_P-1:0]     track_layer_q;
-  logic [KS_W_P-1:0]        track_k_q;
+  logic                 started_q = 1'b0;
+  logic [LAYER_W_P-1:0] track_layer_q;
+  logic [   KS_W_P-1:0] track_k_q;
 
   always_ff @(posedge clk_i) begin
     started_q     <= 1'b1;
