@@ -205,7 +205,7 @@ counterexamples.
    * - ``top_reset_traffic``
      - Reset while a packet is on the wire, the held beat taken in the first
        cycle after reset together with an APB read, then a new configuration
-       and traffic.
+       and traffic, then a reset in the middle of a play-out.
      - reset in mid-traffic
    * - ``top_back_to_back``
      - A set just inside the play-out spacing rule (K x 3.125 + PREFETCH_LEAD
@@ -236,6 +236,10 @@ counterexamples.
        numbers far ahead, UL descriptors, another configured EtherType,
        foreign EtherType, unknown types, streams above 15, zero PRBs.
      - random traffic
+   * - ``top_random_full``
+     - 16 layers of 275 PRBs, up to four sections per layer in random packet
+       sizes, some sections without data, five symbols.
+     - requirement 1, random traffic
    * - ``top_random_commits_1``, ``top_random_commits_2``
      - Five random sets (carrier, layer count, MTU, some refused) committed
        under traffic that follows each slot's set.

@@ -129,7 +129,7 @@ module mfh_top_tb;
   end
 
   // SAMPLER
-  // Runs on the edge that ends cycle tb.cyc, so it sees the values of that cycle
+  // Runs on the edge that ends cycle cyc, so it sees the values of that cycle
 
   always @(posedge tb.clk) begin
     cyc_rec_t r;

@@ -85,7 +85,7 @@ package mfh_top_tb_env_pkg;
       return 0;
     endfunction
 
-    // vif.time_ns_i held during cycle c
+    // time_ns_i held during cycle c
     function longint unsigned time_in(int c);
       int n;
       longint unsigned eighths;
@@ -323,8 +323,9 @@ package mfh_top_tb_env_pkg;
       reg_read(A_IRQ_STATUS, irq);
       reg_read(A_APPLIED_SLOT, v);
       applied_slot = v;
-      $display("INFO %s commit written in cycle %0d, resolved in cycle %0d: IRQ_STATUS %0x, APPLIED_SLOT %0d",
-               test_name, c, vif.cyc, irq, v);
+      $display(
+          "INFO %s commit written in cycle %0d, resolved in cycle %0d: IRQ_STATUS %0x, APPLIED_SLOT %0d",
+          test_name, c, vif.cyc, irq, v);
       code = 0;
       if (irq[1]) begin
         reg_read(A_CHECK_CODE, v);
@@ -342,8 +343,8 @@ package mfh_top_tb_env_pkg;
           tb_ev ev = new();
           ev.cycle = busy_seen;
           ev.index = idle_seen;
-          ev.kind = EV_FORMAT;
-          ev.cfg = applied_cfg;
+          ev.kind  = EV_FORMAT;
+          ev.cfg   = applied_cfg;
           model.events.push_back(ev);
         end
         if (running_now) begin
@@ -402,7 +403,7 @@ package mfh_top_tb_env_pkg;
       model.epoch_cfg_q.push_back(cfg_active);
       ctrl_enable = 1;
       ev.cycle = c;
-      ev.kind  = EV_ENABLE;
+      ev.kind = EV_ENABLE;
       model.events.push_back(ev);
       model.first_at_or_after(block_time(c + 1) + HOLDOFF_NS, cfg_active, enable_q, enable_i);
     endfunction
@@ -411,7 +412,7 @@ package mfh_top_tb_env_pkg;
       tb_ev ev = new();
       ctrl_enable = 0;
       ev.cycle = c + 1;
-      ev.kind  = EV_DISABLE;
+      ev.kind = EV_DISABLE;
       model.events.push_back(ev);
     endfunction
 

@@ -272,6 +272,8 @@ package mfh_top_tb_model_pkg;
 
     // RESET
     function void do_reset(int c);
+      // reads before the reset see the counts before it
+      while (reads.size() > 0 && reads[0].cycle < c) check_read(reads.pop_front());
       running = 0;
       syms.delete();
       playing = null;
@@ -636,8 +638,11 @@ package mfh_top_tb_model_pkg;
       fr_sym = null;
 
       // format
-      if (c >= format_lo && c < format_hi &&
-          format_ok(format_prev, h, last, keep) != format_ok(format_cfg, h, last, keep))
+      if (c >= format_lo && c < format_hi && format_ok(
+              format_prev, h, last, keep
+          ) != format_ok(
+              format_cfg, h, last, keep
+          ))
         undecided(c, "format check of a frame while a new EtherType or MTU becomes active");
       if (!format_ok(c >= format_lo ? format_cfg : format_prev, h, last, keep)) return RX_MALFORMED;
       fr_header_ok = 1;
@@ -796,9 +801,9 @@ package mfh_top_tb_model_pkg;
           end
           EV_FORMAT: begin
             format_prev = format_cfg;
-            format_cfg = ev.cfg;
-            format_lo = ev.cycle;
-            format_hi = int'(ev.index);
+            format_cfg  = ev.cfg;
+            format_lo   = ev.cycle;
+            format_hi   = int'(ev.index);
           end
           EV_ACTIVE: begin
             active  = ev.cfg;

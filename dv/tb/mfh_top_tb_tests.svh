@@ -629,7 +629,8 @@ task t_wrap_high_time();
   read_counters();
 endtask
 
-// Reset in mid-traffic, then an APB access and an AXIS beat in the first cycle after reset
+// Reset in mid-traffic and during a play-out, then an APB access and an AXIS beat
+// in the first cycle after reset
 task t_reset_traffic();
   tb_cfg c;
   tb_sym s;
@@ -656,6 +657,18 @@ task t_reset_traffic();
   enable_schedule();
   s = sym(enable_q, enable_i);
   run_symbols(s, 4);
+  wait_played(s);
+  read_counters();
+  // reset again in the middle of a play-out, then the same set once more
+  wait_cycle(cycle_at(s.p_ns) + 100);
+  apply_reset(2);
+  wait_cycle(rst_release - 1);
+  reg_read(A_STATUS, v);
+  wait_ready();
+  commit_ok(c);
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
   wait_played(s);
   read_counters();
 endtask
@@ -742,8 +755,8 @@ task t_random();
     // a descriptor that may meet the closing cycle of the window
     begin
       int unsigned l = $urandom_range(0, layers - 1);
-      send(cplane(2, l, s.label, $urandom_range(0, 255), 0, 1, next_seq(2, l)),
-           cycle_at(s.c_ns) + $urandom_range(0, 4) - 2);
+      send(cplane(2, l, s.label, $urandom_range(0, 255), 0, 1, next_seq(2, l)), cycle_at(s.c_ns
+           ) + $urandom_range(0, 4) - 2);
     end
     s = sym_after(s);
   end
@@ -832,9 +845,9 @@ task t_random_steps();
   tb_cfg c;
   tb_sym s, n2;
   int unsigned prbs, layers;
-  prbs   = $urandom_range(4, 40);
-  layers = $urandom_range(1, 16);
-  c      = small_cfg(prbs, layers);
+  prbs            = $urandom_range(4, 40);
+  layers          = $urandom_range(1, 16);
+  c               = small_cfg(prbs, layers);
   c.w[W_RX_EARLY] = 2200;
   $display("INFO %s carrier %0d PRBs, %0d layers", test_name, prbs, layers);
   bring_up(c);
@@ -882,11 +895,13 @@ task t_random_commits();
         next = small_cfg($urandom_range(4, 24), $urandom_range(1, 16));
         if ($urandom_range(3) == 0) next.w[W_MTU] = $urandom_range(300, 1500);
         if ($urandom_range(4) == 0) next.set_carrier(300, 4);
-        traffic_safe = small_cfg(next.prbs() < c.prbs() ? next.prbs() : c.prbs(),
-                                 next.layers() < c.layers() ? next.layers() : c.layers());
+        traffic_safe = small_cfg(
+            next.prbs() < c.prbs() ? next.prbs() : c.prbs(),
+            next.layers() < c.layers() ? next.layers() : c.layers()
+        );
         traffic_safe.w[W_MTU] = next.mtu() < c.mtu() ? next.mtu() : c.mtu();
-        $display("INFO %s commit %0d PRBs, %0d layers, MTU %0d", test_name, next.prbs(), next.layers(),
-                 next.mtu());
+        $display("INFO %s commit %0d PRBs, %0d layers, MTU %0d", test_name, next.prbs(),
+                 next.layers(), next.mtu());
         commit(next, code, slot);
         if (code == 0) c = next;
         else write_shadows(c);
@@ -918,17 +933,49 @@ task t_ctrl_enable_commit();
   reg_read(A_STATUS, v);
   if (v[0]) bench_error("STATUS.RUNNING high after ENABLE was cleared");
   reg_read(A_ACTIVE + 4 * W_CARRIER, v);
-  if (v !== b.w[W_CARRIER]) bench_error($sformatf("active CARRIER 0x%0x after a commit while stopping", v));
+  if (v !== b.w[W_CARRIER])
+    bench_error($sformatf("active CARRIER 0x%0x after a commit while stopping", v));
   // ENABLE set with COMMIT: the enable comes first, the set waits for a slot boundary
   c3 = small_cfg(8, 16);
   traffic_safe = small_cfg(8, 6);
   commit(c3, code, slot, 1);
   if (code != 0) bench_error($sformatf("set refused with code %0d", code));
   if (slot <= enable_q)
-    bench_error($sformatf("set applied at slot %0d, not after the first scheduled slot %0d", slot, enable_q));
+    bench_error($sformatf(
+                "set applied at slot %0d, not after the first scheduled slot %0d", slot, enable_q));
   traffic_safe = null;
   s = sym(slot, 0, c3);
   run_symbols(s, 4);
+  wait_played(s);
+  read_counters();
+endtask
+
+// Whole carrier with random sections and packet sizes on every layer
+task t_random_full();
+  tb_cfg c;
+  tb_sym s;
+  c = full_cfg(16);
+  if ($urandom_range(1)) c.w[W_MTU] = $urandom_range(1500, 9000);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 5; n++) begin
+    int cw, gap;
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw  = cycle_at(s.w_ns) + 1;
+    gap = $urandom_range(0, 8);
+    for (int l = 0; l < 16; l++) begin
+      int unsigned st;
+      st = 0;
+      for (int e = 0; e < 4 && st < 275; e++) begin
+        int unsigned cnt;
+        cnt = (e == 3) ? 275 - st : $urandom_range(1, 275 - st);
+        send_section(l, s, 4 * n + e, st, cnt, $urandom_range(1, c.max_pkt_prbs()), cw, gap,
+                     $urandom_range(0, 15) != 0);
+        st += cnt;
+      end
+    end
+    s = sym_after(s);
+  end
   wait_played(s);
   read_counters();
 endtask
@@ -1216,6 +1263,7 @@ task run_test(string name);
     "top_descriptor_burst": t_descriptor_burst();
     "top_step_pending_commit": t_step_pending_commit();
     "top_ctrl_enable_commit": t_ctrl_enable_commit();
+    "top_random_full": t_random_full();
     "top_random_steps_1", "top_random_steps_2": t_random_steps();
     "top_random_commits_1", "top_random_commits_2": t_random_commits();
     default: bench_error($sformatf("unknown test %s", name));
