@@ -308,6 +308,7 @@ module mfh_ctb
           .WIDTH(RE_W_P)
       ) u_bank (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .en_i   (bank_en[slot][bank]),
           .we_i   (bank_we[slot][bank]),
           .addr_i (addr),

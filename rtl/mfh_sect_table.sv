@@ -118,6 +118,7 @@ module mfh_sect_table
       .WIDTH($bits(desc_t))
   ) u_desc_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (store),
       .addr_i (req_index),

@@ -5,6 +5,7 @@ module mfh_sram_sp #(
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,  // qualifies the checks only, the array has no reset
     input  logic             en_i,
     input  logic             we_i,
     input  logic [   AW-1:0] addr_i,
@@ -88,7 +89,7 @@ module mfh_sram_sp #(
   assign rdata_o = rdata_pad[row_sel_q][WIDTH-1:0];
 
   logic unused_pad;
-  assign unused_pad = ^rdata_pad;
+  assign unused_pad = ^{rdata_pad, rst_ni};
 
 `else
 
@@ -121,8 +122,8 @@ module mfh_sram_sp #(
   assign rdata_o = rdata_q;
 
   // ASSERTIONS
-  `MFH_ASSERT(AddrInRange, !en_i || (32'(addr_i) < DEPTH), clk_i, 1'b1)
-  `MFH_ASSERT_KNOWN(ControlKnown, {en_i, we_i}, clk_i, 1'b1)
+  `MFH_ASSERT(AddrInRange, !en_i || (32'(addr_i) < DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT_KNOWN(ControlKnown, {en_i, we_i}, clk_i, rst_ni)
 
 `endif
 

@@ -67,8 +67,11 @@ module mfh_tb_div
   assign quotient_o  = quotient_q;
   assign remainder_o = remainder_q;
 
-  // The remainder stays below the divisor, so it fits the divisor width
-  `MFH_ASSERT(a_div_remainder_below_divisor, !busy_q || remainder_q < divisor_q, clk_i, rst_ni)
+  // The remainder stays below the divisor, so it fits the divisor width. It
+  // is zero before the first division.
+  `MFH_ASSERT(a_div_remainder_below_divisor, remainder_q < divisor_q || remainder_q == '0, clk_i,
+              rst_ni)
+  `MFH_ASSERT(a_div_idle_count, busy_q || count_q == '0, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_div_zero_divisor, start_i && !abort_i && divisor_i == '0, clk_i, rst_ni)
 
 endmodule

@@ -191,6 +191,12 @@ module mfh_tb_gen
     end
   end
 
+  logic pass_over;
+
+  // Still passing over symbols that start before the aligned time
+  assign pass_over = (index_q != SYM_IDX_W'(LAST_INDEX)) &&
+                       (cfg_active_i.sym_offset_ns[index_q] < remainder);
+
   // NEXT STATE
   logic pending_new_period;
 
@@ -259,11 +265,7 @@ module mfh_tb_gen
   assign holdoff_low = {1'b0, align_time_q[HALF_W-1:0]} + (HALF_W + 1)'(STEP_HOLDOFF_NS);
 
   logic [HALF_W:0] base_low;
-  logic            pass_over;
 
-  // Still passing over symbols that start before the aligned time
-  assign pass_over = (index_q != SYM_IDX_W'(LAST_INDEX)) &&
-                       (cfg_active_i.sym_offset_ns[index_q] < remainder);
 
   assign base_low = {1'b0, dividend_q[HALF_W-1:0]} - {1'b0, remainder};
 

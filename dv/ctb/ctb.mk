@@ -12,12 +12,15 @@ CTB_SEED    ?= 1
 CTB_FORMAL_ADDR := small full_range full_routing full_skew full_address full_injective
 
 $(CTB_BUILD)/dl/Vtb_ctb: $(CTB_RTL) $(CTB_TB)
+	@mkdir -p $(@D)
 	verilator $(CTB_VFLAGS) --top-module tb_ctb -GWRITE_ROWS=1 -GSEED=$(CTB_SEED) -Mdir $(CTB_BUILD)/dl $(CTB_RTL) $(CTB_TB)
 
 $(CTB_BUILD)/ul/Vtb_ctb: $(CTB_RTL) $(CTB_TB)
+	@mkdir -p $(@D)
 	verilator $(CTB_VFLAGS) --top-module tb_ctb -GWRITE_ROWS=0 -GSEED=$(CTB_SEED) -Mdir $(CTB_BUILD)/ul $(CTB_RTL) $(CTB_TB)
 
 $(CTB_BUILD)/props/Vtb_ctb_props: $(CTB_RTL) $(CTB_PROPS)
+	@mkdir -p $(@D)
 	verilator $(CTB_VFLAGS) --top-module tb_ctb_props -GSEED=$(CTB_SEED) -Mdir $(CTB_BUILD)/props \
 	  $(CTB_RTL) $(CTB_PROPS)
 

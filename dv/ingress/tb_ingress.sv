@@ -102,7 +102,7 @@ module tb_ingress;
     logic [KEEP_W-1:0] keep;
   } drive_beat_t;
 
-    // An outcome is queued in frame order, and filled in at the table lookup
+  // An outcome is queued in frame order, and filled in at the table lookup
   class exp_outcome;
     int frame;
     mfh_rx_outcome_e outcome;
@@ -115,7 +115,7 @@ module tb_ingress;
     int layer;
     int k;
     logic [LANES-1:0] lanes;
-        logic [BEAT_W-1:0] data;
+    logic [BEAT_W-1:0] data;
     bit optional;  // its slot left RECEIVING, so it may be cut or discarded
   } exp_write_t;
 
@@ -234,7 +234,7 @@ module tb_ingress;
   // The table answers from its state at the lookup, 3 cycles after the first
   // beat for a descriptor and 4 for a U-plane packet.
   class table_lookup;
-    wire_frame  f;
+    wire_frame f;
     exp_outcome eo;
     int due;
     int slot;
@@ -429,13 +429,14 @@ module tb_ingress;
           em.cycle = cyc;
           em.count = model_missing(p.slot);
           exp_missing_q.push_back(em);
-                    m_ctx[p.slot].valid = 1'b0;
-          m_ctx[p.slot].open = 1'b0;
-          slot_state[p.slot] = SLOT_PLAYING;
+          m_ctx[p.slot].valid = 1'b0;
+          m_ctx[p.slot].open  = 1'b0;
+          slot_state[p.slot]  = SLOT_PLAYING;
           mark_cut(p.slot);
         end
-                PEND_SLOT: begin
-          if ((slot_state[p.slot] == SLOT_RECEIVING) && (p.state != SLOT_RECEIVING)) mark_cut(p.slot);
+        PEND_SLOT: begin
+          if ((slot_state[p.slot] == SLOT_RECEIVING) && (p.state != SLOT_RECEIVING))
+            mark_cut(p.slot);
           slot_state[p.slot] = p.state;
         end
         default: ;
@@ -524,8 +525,8 @@ module tb_ingress;
         if (!eo.resolved) begin
           error($sformatf("frame %0d: outcome %s before its table lookup", eo.frame, o.name()));
         end else if (eo.outcome != o) begin
-          error($sformatf("frame %0d: outcome %s, expected %s", eo.frame, o.name(),
-                          eo.outcome.name()));
+          error($sformatf(
+                "frame %0d: outcome %s, expected %s", eo.frame, o.name(), eo.outcome.name()));
         end
       end
     end
@@ -555,12 +556,21 @@ module tb_ingress;
       end else begin
         void'(exp_write_q.pop_front());
         if (!same) begin
-          error($sformatf("frame %0d: write slot %0d layer %0d k %0d lanes %h, expected %0d %0d %0d %h",
-                          w.frame, wr_slot, wr_layer, wr_k, wr_lane_en, w.slot, w.layer, w.k,
-                          w.lanes));
+          error($sformatf(
+                "frame %0d: write slot %0d layer %0d k %0d lanes %h, expected %0d %0d %0d %h",
+                w.frame,
+                wr_slot,
+                wr_layer,
+                wr_k,
+                wr_lane_en,
+                w.slot,
+                w.layer,
+                w.k,
+                w.lanes
+                ));
         end else if (w.optional && !discard) begin
-          error($sformatf("frame %0d: write of a cut packet reached receiving slot %0d", w.frame,
-                          wr_slot));
+          error($sformatf(
+                "frame %0d: write of a cut packet reached receiving slot %0d", w.frame, wr_slot));
         end
       end
     end
@@ -625,8 +635,7 @@ module tb_ingress;
     if (b.sop) model_frame(frame_q.pop_front());
   endfunction
 
-  task automatic cycle();
-    @(negedge clk);
+  task automatic bench_step();
     cyc++;
     if (cyc > int'(WATCHDOG_CYCLES)) begin
       $display("FAIL ingress_watchdog cycle limit reached in %s", test_name);
@@ -639,7 +648,7 @@ module tb_ingress;
       release_pending = 1'b0;
       #0.5;
     end
-        follow_slot_states();
+    follow_slot_states();
     apply_pending();
     model_lookups();
     check_outputs();
@@ -651,7 +660,24 @@ module tb_ingress;
     cfg.ethertype              = 16'(m_ethertype);
     wr_discard                 = discard_pipe[4'(cyc%PIPE)];
     discard_pipe[4'(cyc%PIPE)] = 1'b0;
+    expand_sends();
     drive_beat();
+  endtask
+
+  // The cycle process does every cycle's checks and driving, and the tests
+  // wait for it. Tests only queue work, so the model is compiled once.
+  event cycle_done;
+  bit   bench_on;
+
+  always @(negedge clk) begin
+    if (bench_on) begin
+      bench_step();
+      ->cycle_done;
+    end
+  end
+
+  task automatic cycle();
+    @(cycle_done);
   endtask
 
   task automatic cycles(int n);
@@ -695,9 +721,9 @@ module tb_ingress;
     return s;
   endfunction
 
-  // Queue a frame on the MAC port. Gaps are idle cycles.
-  function automatic void send(wire_frame f, int gap_before = 0, int gap_percent = 0,
-                               int stall_after = -1, int stall_cycles = 0);
+  // Beats of one frame on the MAC port. Gaps are idle cycles.
+  function automatic void push_beats(wire_frame f, int gap_before, int gap_percent, int stall_after,
+                                     int stall_cycles);
     int beats = beats_of(f.length);
     drive_beat_t idle = '{default: '0};
     repeat (gap_before) beat_q.push_back(idle);
@@ -710,7 +736,7 @@ module tb_ingress;
       b.data  = beat_data(f, m);
       b.keep  = b.last ? ((tail >= 64) ? '1 : ((KEEP_W'(1) << tail) - 1'b1)) : {2{$urandom}};
       beat_q.push_back(b);
-            if (m == stall_after) repeat (stall_cycles) beat_q.push_back(idle);
+      if (m == stall_after) repeat (stall_cycles) beat_q.push_back(idle);
       if (!b.last && ($urandom_range(99) < gap_percent)) begin
         repeat ($urandom_range(3, 1)) beat_q.push_back(idle);
       end
@@ -718,12 +744,51 @@ module tb_ingress;
     frame_q.push_back(f);
   endfunction
 
-  // A frame with its fields and the next sequence number of its stream
-  function automatic void send_frame(int msg, int stream, int symbol, int section, int start,
-                                     int count, int gap_before = 0, int length = -1);
-    send(build(msg, stream, symbol, section, start, count, next_seq(msg, stream), length),
-         gap_before);
+  // A frame queued by a test, built and turned into beats by the cycle process
+  class send_req;
+    wire_frame f;  // null when the frame is built from the fields below
+    int msg;
+    int stream;
+    int symbol;
+    int section;
+    int start;
+    int count;
+    int seq;
+    int length;
+    int ethertype;
+    int want;
+    int gap_before;
+    int gap_percent;
+    int stall_after;
+    int stall_cycles;
+  endclass
+
+  send_req send_q[$];
+
+  function automatic void send(wire_frame f, int gap_before = 0, int gap_percent = 0,
+                               int stall_after = -1, int stall_cycles = 0);
+    send_req r = new;
+    r.f = f;
+    r.gap_before = gap_before;
+    r.gap_percent = gap_percent;
+    r.stall_after = stall_after;
+    r.stall_cycles = stall_cycles;
+    send_q.push_back(r);
   endfunction
+
+  function automatic void expand_sends();
+    while (send_q.size() != 0) begin
+      send_req   r = send_q.pop_front();
+      wire_frame f = r.f;
+      if (f == null) begin
+        f = build(r.msg, r.stream, r.symbol, r.section, r.start, r.count, r.seq, r.length,
+                  r.ethertype);
+        f.want = r.want;
+      end
+      push_beats(f, r.gap_before, r.gap_percent, r.stall_after, r.stall_cycles);
+    end
+  endfunction
+
 
   function automatic int peek_seq(int msg, int stream);
     int cls = (msg == 1) ? 0 : ((msg == 2) ? 1 : 2);
@@ -735,12 +800,25 @@ module tb_ingress;
   function automatic void tx(mfh_rx_outcome_e want, int msg, int stream, int symbol, int section,
                              int start, int count, int length = -1, int seq = -1, int gap = 0,
                              int ethertype = ETYPE);
-    wire_frame f;
+    send_req r = new;
     if (seq == -1) seq = next_seq(msg, stream);
     else if (seq == -2) seq = peek_seq(msg, stream);
-    f = build(msg, stream, symbol, section, start, count, seq, length, ethertype);
-    f.want = int'(want);
-    send(f, gap);
+    r.f = null;
+    r.msg = msg;
+    r.stream = stream;
+    r.symbol = symbol;
+    r.section = section;
+    r.start = start;
+    r.count = count;
+    r.seq = seq;
+    r.length = length;
+    r.ethertype = ethertype;
+    r.want = int'(want);
+    r.gap_before = gap;
+    r.gap_percent = 0;
+    r.stall_after = -1;
+    r.stall_cycles = 0;
+    send_q.push_back(r);
   endfunction
 
   function automatic void open_window(int slot, int symbol, int layers = 16, int prbs = 275,
@@ -779,7 +857,7 @@ module tb_ingress;
   endfunction
 
   task automatic wait_idle();
-    while (beat_q.size() != 0) cycle();
+    while ((beat_q.size() != 0) || (send_q.size() != 0)) cycle();
     cycles(DRAIN_CYCLES);
   endtask
 
@@ -788,7 +866,8 @@ module tb_ingress;
     rst_n = 1'b0;
     beat_q.delete();
     frame_q.delete();
-        exp_outcome_q.delete();
+    send_q.delete();
+    exp_outcome_q.delete();
     lookup_q.delete();
     exp_write_q.delete();
     exp_missing_q.delete();
@@ -880,6 +959,7 @@ module tb_ingress;
     wr_discard = 1'b0;
     for (int s = 0; s < DL_SLOTS; s++) slot_state[s] = SLOT_FREE;
     cyc = 0;
+    bench_on = 1'b1;
     run_tests();
     $display("checks made: %0d", checks);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);

@@ -1,5 +1,5 @@
   task automatic flush(int extra = 12);
-    while (beat_q.size() != 0) cycle();
+        while ((beat_q.size() != 0) || (send_q.size() != 0)) cycle();
     cycles(extra);
   endtask
 
@@ -368,9 +368,25 @@
     cycles(5);
     exp_underrun = 1;
     flush();
-    // The new symbol takes its own traffic on the same slot and layer
+        // The new symbol takes its own traffic on the same slot and layer
     tx(RX_ACCEPT_C, 2, 0, 85, 0, 0, 16);
     tx(RX_ACCEPT_U, 1, 0, 85, 0, 0, 16);
+    tx(RX_ACCEPT_C, 2, 1, 85, 0, 0, 16);
+    flush();
+
+    // After a backward time step the same symbol number can get the same
+    // slot again, so only the watch during the stall can cut the tail.
+    f = build(1, 1, 85, 0, 0, 16, next_seq(1, 1));
+    f.want = int'(RX_ACCEPT_U);
+    send(f, 0, 0, 5, 300);
+    cycles(30);
+    set_slot(2, SLOT_CLEAR);
+    cycles(20);
+    set_slot(2, SLOT_FREE);
+    cycles(5);
+    open_window(2, 85, 2, 16);
+    cycles(5);
+    exp_underrun = 2;
     flush();
     end_test();
   endtask
@@ -582,7 +598,7 @@
       if ((phase == 450) && (n >= 2) && (n - 2 < symbols)) play((n - 2) % DL_SLOTS);
       if ((phase == 460) && (n >= 2) && (n - 2 < symbols)) set_slot((n - 2) % DL_SLOTS, SLOT_CLEAR);
       if ((phase == 490) && (n >= 2) && (n - 2 < symbols)) set_slot((n - 2) % DL_SLOTS, SLOT_FREE);
-      if ((beat_q.size() < 3) && (n < symbols + 2)) random_frame(base, n, max_pkt);
+      if ((beat_q.size() + send_q.size() < 3) && (n < symbols + 2)) random_frame(base, n, max_pkt);
       cycle();
     end
     end_test();

@@ -11,10 +11,12 @@ TIMEBASE_VFLAGS := --binary --timing --assert -O2 -j 2 --timescale 1ns/1ps -Wno-
 
 $(TIMEBASE_BUILD)/timebase/Vtb_timebase: $(TIMEBASE_RTL) dv/timebase/tb_timebase.sv \
                                          dv/timebase/tests_timebase.svh
+	@mkdir -p $(@D)
 	verilator $(TIMEBASE_VFLAGS) -Idv/timebase --top-module tb_timebase \
 	  -Mdir $(TIMEBASE_BUILD)/timebase $(TIMEBASE_RTL) dv/timebase/tb_timebase.sv
 
 $(TIMEBASE_BUILD)/regs/Vtb_regs: $(REGS_RTL) dv/regs/tb_regs.sv dv/regs/tests_regs.svh
+	@mkdir -p $(@D)
 	verilator $(TIMEBASE_VFLAGS) -Idv/regs --top-module tb_regs \
 	  -Mdir $(TIMEBASE_BUILD)/regs $(REGS_RTL) dv/regs/tb_regs.sv
 
