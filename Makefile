@@ -58,10 +58,10 @@ include dv/tb/tb.mk
 include model/model.mk
 include syn/syn.mk
 include dv/mutants/mutants.mk
--include formal/playout/playout_formal.mk
+include formal/playout/playout_formal.mk
 
 # Proofs, outside CI
-FORMAL_TARGETS := formal-ctb $(if $(wildcard formal/playout/playout_formal.mk),formal-playout)
+FORMAL_TARGETS := formal-ctb formal-playout
 
 formal: $(FORMAL_TARGETS)
 

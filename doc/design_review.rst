@@ -10,8 +10,9 @@ round.
 
 The last column names the test or run that covers the case. Tests named
 ``top_*`` are top-level tests in ``dv/tb``, tests named ``playout_*`` are unit
-tests of the play-out (``make test-playout``), and ``make model`` runs the
-slot ring models described in ``models.rst``.
+tests of the play-out (``make test-playout``), ``make formal-playout`` is the
+bounded proof of the play-out timing, and ``make model`` runs the slot ring
+models described in ``models.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -92,7 +93,8 @@ slot ring models described in ``models.rst``.
      - medium
      - The configuration check refuses K x 3.125 ns + PREFETCH_LEAD above
        the shortest symbol period.
-     - ``top_back_to_back``, ``playout_tightest_spacing``
+     - ``top_back_to_back``, ``playout_tightest_spacing``,
+       ``make formal-playout``
    * - B1
      - A committed change of slot period left the slot and symbol numbers
        wrong, because the divider ran only on enable and after a step.
@@ -129,7 +131,8 @@ slot ring models described in ``models.rst``.
      - The order, slot and play-out rules abandon and count a symbol that
        would collide.
      - ``top_timing_changeover``, ``top_prefetch_on_last_beat``,
-       ``playout_guard_on_last_beat``, ``playout_guard_mid_symbol``
+       ``playout_guard_on_last_beat``, ``playout_guard_mid_symbol``,
+       ``make formal-playout``
    * - B6
      - A DU restart, or one stray sequence number, silenced a stream for up
        to 32,767 packets.

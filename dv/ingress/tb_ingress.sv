@@ -926,15 +926,6 @@ module tb_ingress;
     end
   endtask
 
-  // Open the windows of three symbols in consecutive cycles
-  task automatic open_three(int base, int layers = 16, int prbs = 275);
-    for (int s = 0; s < DL_SLOTS; s++) begin
-      open_window(s, base + s, layers, prbs);
-      cycle();
-    end
-    cycle();
-  endtask
-
   `include "tests_ingress.svh"
 
   // MAIN

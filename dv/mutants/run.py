@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -19,12 +20,16 @@ KNOWN = ROOT / "dv" / "known_failures.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
-MAX_JOBS = 4
-JOB_MEMORY_KB = 3 * 1024 * 1024  # two C++ compiles of a testbench at -O1
+MAX_JOBS = 3
+JOB_MEMORY_KB = 3 * 1024 * 1024  # two C++ compiles of the largest testbench
 
-# Cheaper C++ builds for the mutated copies. The -O1 passes to the make run by
-# Verilator and comes after the fragments' own -CFLAGS, so it wins.
-CHEAP_BUILD = ["CFG_CXXFLAGS_STD=-O1", "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+# Cheaper C++ builds for the mutated copies, because the testbench compile is
+# nearly all of a run and the tests simulate for seconds. The flag passes to
+# the make run by Verilator and comes after the fragments' own -CFLAGS, so it
+# wins.
+BUILD_OPT = "-O0"
+CHEAP_BUILD = [f"CFG_CXXFLAGS_STD={BUILD_OPT}", f"OPT_FAST={BUILD_OPT}", f"OPT_SLOW={BUILD_OPT}",
+               f"OPT_GLOBAL={BUILD_OPT}"]
 
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
 BUILD_ERROR = re.compile(r"^%Error: Exiting due to|: error:|^%Error: Cannot find|"
@@ -33,7 +38,7 @@ RUN_ERROR = re.compile(r"Assertion failed|\$stop|\$fatal|watchdog|^%Error", re.M
 
 
 def default_jobs():
-    """At most four runs, and no more than the free memory holds."""
+    """At most three runs, and no more than the free memory holds."""
     available = None
     for line in Path("/proc/meminfo").read_text().splitlines():
         if line.startswith("MemAvailable:"):
@@ -78,9 +83,13 @@ def known_failures():
 
 # COPY AND RUN
 def make_copy(dest):
-    dest.mkdir(parents=True, exist_ok=True)
-    subprocess.run(["rsync", "-a", "--delete", "--exclude", "/build", "--exclude", "/.git",
-                    f"{ROOT}/", f"{dest}/"], check=True)
+    """The repository without its build folder and history."""
+    if dest.exists():
+        shutil.rmtree(dest)
+    shutil.copytree(ROOT, dest, symlinks=True,
+                    ignore=lambda folder, names: [name for name in names
+                                                  if Path(folder) == ROOT
+                                                  and name in ("build", ".git")])
 
 
 def run_test(copy, target, timeout, log):
@@ -108,11 +117,13 @@ def passes(output):
     return {name for kind, name in RESULT.findall(output) if kind == "PASS"}
 
 
-def baseline(target, timeout, known):
+def baseline(target, timeout, known, keep):
     """The unmutated copy must pass, apart from known failures."""
     copy = WORK / f"base-{target}"
     make_copy(copy)
     status, output, seconds = run_test(copy, target, timeout, WORK / f"base-{target}.log")
+    if not keep:
+        shutil.rmtree(copy)
     failed = failures(output)
     ok = (status is not None and passes(output) and failed <= known
           and (status == 0 or failed))
@@ -194,12 +205,12 @@ def main():
                                                WORK / f"{row['id']}.log")
             result = (status, output, seconds, line)
         if not args.keep:
-            subprocess.run(["rm", "-rf", str(copy)], check=True)
+            shutil.rmtree(copy)
         return result
 
     targets = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base_jobs = {target: pool.submit(baseline, target, args.timeout, known)
+        base_jobs = {target: pool.submit(baseline, target, args.timeout, known, args.keep)
                      for target in targets}
         mutant_jobs = [(row, pool.submit(run_mutant, row)) for row in rows]
         bases = {}

@@ -464,6 +464,10 @@ module tb_playout;
         note_error($sformatf("slot %0d left %s", slot, ring_state[slot].name()));
     end
     if (requests.size() != 0) note_error("CTB reads left undrained");
+    if (derive) begin
+      $display("  %s: %0d symbols, %0d played whole, %0d abandoned at prefetch, %0d steps", name,
+               plan.size(), exp_played, exp_abandoned, step_cycles.size());
+    end
     if (errors == 0) begin
       $display("PASS %s", name);
       passed++;
@@ -608,7 +612,9 @@ module tb_playout;
         prbs = $urandom_range(6, 1);
         lead = $urandom_range(30, 12);
         plan.push_back(make_symbol(200 + n, start, lead, prbs, $urandom_range(16, 1)));
-        start += lead + 12 * prbs + $urandom_range(20, 1);
+        start += lead + 12 * prbs + $urandom_range(
+            24
+        ) - 8;  // may land inside the previous play-out
         if ($urandom_range(9) == 0) step_cycles.push_back(start - $urandom_range(30, 2));
       end
       run_plan($sformatf("playout_random_%0d", round), 1'b1);

@@ -895,6 +895,11 @@ task t_random_commits();
         next = small_cfg($urandom_range(4, 24), $urandom_range(1, 16));
         if ($urandom_range(3) == 0) next.w[W_MTU] = $urandom_range(300, 1500);
         if ($urandom_range(4) == 0) next.set_carrier(300, 4);
+        if (test_name == "top_random_timing") begin
+          next.w[W_PLAYOUT_ADVANCE] = $urandom_range(1000, 6000);
+          next.w[W_RX_EARLY] = $urandom_range(800, 3000);
+          next.w[W_PREFETCH_LEAD] = $urandom_range(40, 200);
+        end
         traffic_safe = small_cfg(
             next.prbs() < c.prbs() ? next.prbs() : c.prbs(),
             next.layers() < c.layers() ? next.layers() : c.layers()
@@ -1265,7 +1270,7 @@ task run_test(string name);
     "top_ctrl_enable_commit": t_ctrl_enable_commit();
     "top_random_full": t_random_full();
     "top_random_steps_1", "top_random_steps_2": t_random_steps();
-    "top_random_commits_1", "top_random_commits_2": t_random_commits();
+    "top_random_commits_1", "top_random_commits_2", "top_random_timing": t_random_commits();
     default: bench_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -266,6 +266,76 @@ task automatic test_reset_mid_run();
   end_test("timebase_reset_mid_run");
 endtask
 
+// A step to exactly W(n): W(n) = T_a is counted, W(n + 4) = T_a + 11,000 is
+// the first one scheduled
+task automatic test_holdoff_edges();
+  longint unsigned align_time;
+  longint unsigned q0;
+  int unsigned     i0;
+  int unsigned     step_cycle;
+  longint unsigned step_time;
+  cfg_a = make_cfg(39000, 2750, 4, 1500);
+  start_test(HIGH_TIME + 64'd900_000_000, cfg_a);
+  enable_now(align_time);
+  run_for_ns(42000);
+  q0        = (block_at[cycle] + 64'd5_000_000) / 39000;
+  step_time = instant_of(cfg_a, EV_OPEN, q0, 3);
+  jump_time(step_time, step_cycle);
+  wait_cycles(step_cycle - cycle + 2);
+  for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
+  next_open_known = 1'b0;
+  skipped         = 0;
+  if (opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS) != 4) begin
+    fail_check("bench: holdoff should hold four symbols");
+  end
+  first_open_after(cfg_a, step_time + STEP_HOLDOFF_NS, q0, i0);
+  if (instant_of(cfg_a, EV_OPEN, q0, i0) != step_time + STEP_HOLDOFF_NS) begin
+    fail_check("bench: first window not on the holdoff edge");
+  end
+  run_for_ns(42000);
+  check_segment(cfg_a, number_of(q0, i0), block_at[cycle], "holdoff edges");
+  if (skipped != 4) fail_check($sformatf("%0d symbols counted in the holdoff, expected 4", skipped));
+  end_test("timebase_holdoff_edges");
+endtask
+
+// A set waiting at a step applies at the first slot boundary after the new alignment
+task automatic test_step_with_pending();
+  longint unsigned align_time;
+  int unsigned     step_cycle;
+  longint unsigned step_time;
+  mfh_cfg_t        new_cfg;
+  cfg_a   = make_cfg(42000, 3000, 4, 1500);
+  new_cfg = make_cfg(45000, 3000, 8, 1500);
+  start_test(HIGH_TIME + 64'd31_000_000, cfg_a);
+  cfg_set[1] = new_cfg;
+  enable_now(align_time);
+  run_for_ns(42000);
+  // Wait for a quiet moment, with the generator held by a full ring
+  step_time = block_at[cycle] + 64'd2_000_000;
+  jump_time(step_time, step_cycle);
+  cfg_pending       = new_cfg;
+  cfg_pending_valid = 1'b1;
+  change_layers     = new_cfg.layers;
+  wait_cycles(step_cycle - cycle + 2);
+  if (!cfg_pending_valid) fail_check("set applied before the step");
+  for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
+  next_open_known = 1'b0;
+  apply_count     = 0;
+  run_for_ns(3 * 45000);
+  if (cfg_pending_valid || apply_count != 1) fail_check("set not applied after the step");
+  for (int k = 0; k < EVENTS; k++) begin
+    if (!seen[k] || last_layers[k] != new_cfg.layers) begin
+      fail_check($sformatf("%s events after the step are not from the new set", EV_NAME[k]));
+    end
+  end
+  if (SYM_W'(apply_slot * 14) > first_symbol[EV_OPEN] ||
+      SYM_W'(first_symbol[EV_OPEN] - SYM_W'(apply_slot * 14)) >= SYM_W'(SYMBOLS_PER_SLOT)) begin
+    fail_check($sformatf("first symbol %0d is not in the applied slot %0d",
+                         first_symbol[EV_OPEN], apply_slot));
+  end
+  end_test("timebase_step_with_pending");
+endtask
+
 task automatic run_tests();
   mfh_cfg_t changed;
   test_align_high_time();
@@ -276,6 +346,8 @@ task automatic run_tests();
   test_enable_clear();
   test_normal_cp();
   test_reset_mid_run();
+  test_holdoff_edges();
+  test_step_with_pending();
 
   changed = make_cfg(45000, 3000, 8, 1500);
   check_change(changed, 0, "timebase_period_change");
