@@ -244,6 +244,10 @@ counterexamples.
      - Five random sets (carrier, layer count, MTU, some refused) committed
        under traffic that follows each slot's set.
      - A4, commits under traffic
+   * - ``top_random_timing``
+     - As above, with random play-out advance, early limit and prefetch lead
+       in each set, so changeovers meet the order, slot and play-out rules.
+     - B5, commits under traffic
    * - ``top_random_steps_1``, ``top_random_steps_2``
      - Random carrier and layer count, eight time steps of random size
        forward and back at random cycles between bursts of traffic.
