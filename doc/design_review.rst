@@ -1,16 +1,18 @@
 Design review
 =============
 
-Before design work started, the architecture was reviewed by people who had
-only the requirements and the plan, and whose job was to break it with
-concrete cases. Each fault below was shown with a failing case and is fixed
-in the architecture and in the interface specification. Rows A1 to A9 come
-from the review of the architecture, and rows B1 to B6 from a second review
-round.
+Before design work started, the architecture was worked through with
+concrete failing cases: operations meeting on the same state, full queues,
+errors and resets in mid-operation, and a recomputation of the budgets. Each
+fault below was shown with such a case and is fixed in the architecture and
+in the interface specification. Rows A1 to A9 come from the first round and
+rows B1 to B6 from a second round on the plan.
 
 The last column names the test or run that covers the case. Tests named
 ``top_*`` are top-level tests in ``dv/tb``, tests named ``playout_*`` are unit
-tests of the play-out (``make test-playout``), ``make formal-playout`` is the
+tests of the play-out (``make test-playout``), ``ctb_*`` are unit tests of
+the corner-turn buffer (``make test-ctb``), ``regs_check_codes`` is a unit
+test of the registers (``make test-timebase``), ``make formal-playout`` is the
 bounded proof of the play-out timing, and ``make model`` runs the slot ring
 models described in ``models.rst``.
 
@@ -53,7 +55,9 @@ models described in ``models.rst``.
      - Every per-symbol rule uses the symbol's snapshot, a commit applies at
        the generator's slot boundary, and the clear always covers the whole
        slot.
-     - ``top_layers_change``
+     - ``top_layers_change``, and at the unit level
+       ``ctb_dl_partial_carriers_and_random_lanes`` (layer count and carrier
+       change from symbol to symbol, every column read checks all 16 layers)
    * - A5
      - A UL context was freed only by drain, abandon or an incomplete
        symbol. Four symbols that the combiner skipped blocked every later UL
@@ -78,7 +82,9 @@ models described in ``models.rst``.
      - Abandoned slots are cleared in parallel in 3,312 cycles, and the
        first symbol after a step is the first whose window opens 11,000 ns
        after it. Symbols skipped in between count as abandoned.
-     - ``top_step_receive``, ``top_step_playout``
+     - ``top_step_receive``, ``top_step_playout``, and at the unit level
+       ``ctb_dl_abandon`` (three slots abandoned at once must all be FREE
+       within two clear times)
    * - A8
      - A token bucket that could go negative, capped at one packet, let ten
        1,500-byte packets start within 1 us against 12,500 bytes allowed.
@@ -94,7 +100,8 @@ models described in ``models.rst``.
      - The configuration check refuses K x 3.125 ns + PREFETCH_LEAD above
        the shortest symbol period.
      - ``top_back_to_back``, ``playout_tightest_spacing``,
-       ``make formal-playout``
+       ``regs_check_codes`` (refusal just outside the limit, pass just
+       inside), ``make formal-playout``
    * - B1
      - A committed change of slot period left the slot and symbol numbers
        wrong, because the divider ran only on enable and after a step.
