@@ -142,11 +142,15 @@ module mfh_tb_gen
   // S(n) minus each of these gives W, C, F and P
   logic [INSTANTS-1:0][DELTA_W:0] delta;
 
+  logic [DELTA_W:0] advance;
+
+  assign advance = {1'b0, cfg_active_i.playout_advance_ns};
+
   always_comb begin
-    delta[OPEN] = {1'b0, cfg_active_i.playout_advance_ns} + {1'b0, cfg_active_i.rx_early_ns};
-    delta[CLOSE] = {1'b0, cfg_active_i.playout_advance_ns} + {1'b0, cfg_active_i.rx_late_ns};
-    delta[PREFETCH] = {1'b0, cfg_active_i.playout_advance_ns} + {1'b0, cfg_active_i.prefetch_lead_ns};
-    delta[PLAYOUT] = {1'b0, cfg_active_i.playout_advance_ns};
+    delta[OPEN]     = advance + {1'b0, cfg_active_i.rx_early_ns};
+    delta[CLOSE]    = advance + {1'b0, cfg_active_i.rx_late_ns};
+    delta[PREFETCH] = advance + {1'b0, cfg_active_i.prefetch_lead_ns};
+    delta[PLAYOUT]  = advance;
   end
 
   // DECISION

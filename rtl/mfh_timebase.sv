@@ -297,10 +297,12 @@ module mfh_timebase
     end
   end
 
-  `MFH_ASSERT(
-      a_next_open_moves_on_open,
-      !(next_open_valid_q && next_open_prev_valid_q && next_open_symbol_q != next_open_prev_q) || open_seen_q,
-      clk_i, rst_ni)
+  logic next_open_moved;
+
+  assign next_open_moved = next_open_valid_q & next_open_prev_valid_q &
+                           (next_open_symbol_q != next_open_prev_q);
+
+  `MFH_ASSERT(a_next_open_moves_on_open, !next_open_moved || open_seen_q, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_ring_overflow, gen_wr && count[START] >= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_apply_stopped, cfg_apply_o && !running_q, clk_i, rst_ni)
 

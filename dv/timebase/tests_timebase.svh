@@ -304,6 +304,8 @@ task automatic test_step_with_pending();
   int unsigned     step_cycle;
   longint unsigned step_time;
   mfh_cfg_t        new_cfg;
+  longint unsigned q_new;
+  int unsigned     first_i;
   cfg_a   = make_cfg(42000, 3000, 4, 1500);
   new_cfg = make_cfg(45000, 3000, 8, 1500);
   start_test(HIGH_TIME + 64'd31_000_000, cfg_a);
@@ -328,10 +330,20 @@ task automatic test_step_with_pending();
       fail_check($sformatf("%s events after the step are not from the new set", EV_NAME[k]));
     end
   end
-  if (SYM_W'(apply_slot * 14) > first_symbol[EV_OPEN] ||
-      SYM_W'(first_symbol[EV_OPEN] - SYM_W'(apply_slot * 14)) >= SYM_W'(SYMBOLS_PER_SLOT)) begin
-    fail_check($sformatf("first symbol %0d is not in the applied slot %0d",
-                         first_symbol[EV_OPEN], apply_slot));
+  // First symbol with W >= T_a + 11,000 in the slots of the new set
+  q_new = step_time / longint'(new_cfg.slot_period_ns);
+  q_new = q_new - longint'(int'(SLOT_NUM_W'(q_new) - apply_slot));
+  first_i = SYMBOLS_PER_SLOT;
+  for (int unsigned i = 0; i < SYMBOLS_PER_SLOT && first_i == SYMBOLS_PER_SLOT; i++) begin
+    if (instant_of(new_cfg, EV_OPEN, q_new, i) >= step_time + STEP_HOLDOFF_NS) first_i = i;
+  end
+  if (first_i == SYMBOLS_PER_SLOT) begin
+    q_new++;
+    first_i = 0;
+  end
+  if (first_symbol[EV_OPEN] != number_of(q_new, first_i)) begin
+    fail_check($sformatf("first symbol %0d after the step, expected %0d", first_symbol[EV_OPEN],
+                         number_of(q_new, first_i)));
   end
   end_test("timebase_step_with_pending");
 endtask

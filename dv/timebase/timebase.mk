@@ -15,7 +15,8 @@ $(TIMEBASE_BUILD)/timebase/Vtb_timebase: $(TIMEBASE_RTL) dv/timebase/tb_timebase
 	verilator $(TIMEBASE_VFLAGS) -Idv/timebase --top-module tb_timebase \
 	  -Mdir $(TIMEBASE_BUILD)/timebase $(TIMEBASE_RTL) dv/timebase/tb_timebase.sv
 
-$(TIMEBASE_BUILD)/regs/Vtb_regs: $(REGS_RTL) dv/regs/tb_regs.sv dv/regs/tests_regs.svh
+$(TIMEBASE_BUILD)/regs/Vtb_regs: $(REGS_RTL) dv/regs/tb_regs.sv dv/regs/tests_regs.svh \
+                                 dv/regs/check_model.svh
 	@mkdir -p $(@D)
 	verilator $(TIMEBASE_VFLAGS) -Idv/regs --top-module tb_regs \
 	  -Mdir $(TIMEBASE_BUILD)/regs $(REGS_RTL) dv/regs/tb_regs.sv
