@@ -16,11 +16,12 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
 WAIVERS = HERE / "waivers.tsv"
+EQUIVALENT = HERE / "equivalent"
 KNOWN = ROOT / "dv" / "known_failures.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
-MAX_JOBS = 3
+MAX_JOBS = 4
 JOB_MEMORY_KB = 3 * 1024 * 1024  # two C++ compiles of the largest testbench
 
 # Cheaper C++ builds for the mutated copies, because the testbench compile is
@@ -38,7 +39,7 @@ RUN_ERROR = re.compile(r"Assertion failed|\$stop|\$fatal|watchdog|^%Error", re.M
 
 
 def default_jobs():
-    """At most three runs, and no more than the free memory holds."""
+    """At most four runs, and no more than the free memory holds."""
     available = None
     for line in Path("/proc/meminfo").read_text().splitlines():
         if line.startswith("MemAvailable:"):
@@ -154,6 +155,29 @@ def apply_mutant(copy, row):
 MAKE_FAILED = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?:\d+: )?([^\]]+)\] Error", re.M)
 
 
+def prove_equivalent(row, timeout):
+    """Run the row's eqy proof, if it has one, on the design against the mutant."""
+    script = EQUIVALENT / f"{row['id']}.eqy"
+    if not script.exists():
+        return None
+    work = WORK / f"{row['id']}-eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "gold" / "rtl")
+    shutil.copytree(ROOT / "rtl", work / "gate" / "rtl")
+    line, reason = apply_mutant(work / "gate", row)
+    if line is None:
+        return False
+    with (WORK / f"{row['id']}-eqy.log").open("w") as out:
+        try:
+            status = subprocess.run(["eqy", "-f", str(script), "-d", "proof"], cwd=work,
+                                    stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return False
+    return status == 0
+
+
 def classify(status, output, target, base_failed):
     """A kill needs a failing test or a stopped simulation inside the test recipe."""
     new_failures = failures(output) - base_failed
@@ -230,6 +254,12 @@ def main():
             else:
                 outcome, note = classify(status, output, row["test"], base_failed)
                 note += f" ({seconds:.0f} s, line {line})"
+            if outcome == "survived":
+                proved = prove_equivalent(row, args.timeout)
+                if proved:
+                    outcome, note = "equivalent", f"proved by dv/mutants/equivalent/{row['id']}.eqy"
+                elif proved is False:
+                    note += f", and dv/mutants/equivalent/{row['id']}.eqy did not prove it"
             if outcome == "survived" and row["id"] in waivers:
                 outcome, note = "waived", waivers[row["id"]]
             results.append((row, outcome, note))
@@ -246,7 +276,8 @@ def main():
     for _, outcome, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    bad = [row["id"] for row, outcome, _ in results if outcome not in ("killed", "waived")]
+    bad = [row["id"] for row, outcome, _ in results
+           if outcome not in ("killed", "equivalent", "waived")]
     if bad:
         print(f"mutants not killed: {' '.join(bad)}")
     sys.exit(1 if bad else 0)
