@@ -97,13 +97,13 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 | stall cycles, one row write and one column read per clock, offsets 0 to 15, layers 1 to 16 | 0 | 0 | make test-ctb |
 | ingress stall cycles and play-out gaps at the top level | 0 | 0 | make test-top |
 | first DL beats on the exact cycle of their instant | all | 1,121 of 1,121 | make test-top |
-| rotators' share of standard-cell area, macros excluded | under 15% | 4.88% (downlink only) | make synth |
-| worst setup slack at the slow corner, full size, after synthesis | 0 or more | +473.5 ps | make synth |
+| rotators' share of standard-cell area, macros excluded | under 15% | 4.79% (downlink only) | make synth |
+| worst setup slack at the slow corner, full size, after synthesis | 0 or more | +462.3 ps | make synth |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | bounded, depth 24 | make formal-ctb |
 | play-out starts on its instant and runs without a gap | proved | bounded, depth 45 | make formal-playout |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states | make model |
-| mutants killed | all but two waived | MUTANTS_FIGURE | make mutants |
+| planted one-line faults caught | all, at most two waived | 29 of 30 killed, 1 proved equivalent (eqy) | make mutants |
 
 The synthesis figures are in `doc/results.rst`, the test plan in
 `doc/test_plan.rst`, the review findings and the tests that cover them in
@@ -120,8 +120,8 @@ The synthesis figures are in `doc/results.rst`, the test plan in
   time, the pacer's 1 us window) and the proof that egress sequence numbers
   rise per stream are not measured, because the uplink is not built.
 - `make pnr` has not completed. At `MAX_PRB_P = 64` the block is still about
-  144,000 cells, because only the macros shrink with the carrier, and the
-  layout was stopped before routing. The gate-level run from X in Icarus has
+  144,000 cells, because only the macros shrink with the carrier, so a
+  layout split by unit is needed. The run was stopped in global placement. The gate-level run from X in Icarus has
   not been run.
 - The `make synth` figures cover the downlink only. Synthesis removes the
   uplink buffer while its ports are idle.
@@ -130,6 +130,8 @@ The synthesis figures are in `doc/results.rst`, the test plan in
   unbounded run with abc pdr did not finish. Slot reuse is covered by
   simulation only.
 - The coverage target (90% of lines and branches) is not built yet.
+- `make mutants` takes about 35 minutes, most of it Verilator builds, so CI
+  runs well past its ten-minute aim.
 - The top-level tests keep out stimulus where the specification leaves the
   cycle open: clearing ENABLE during a play-out, frames while the timebase
   aligns, and an abandon within 8 cycles of a frame's first beat.
