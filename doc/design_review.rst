@@ -14,7 +14,8 @@ tests of the play-out (``make test-playout``), ``ctb_*`` are unit tests of
 the corner-turn buffer (``make test-ctb``), ``regs_check_codes`` is a unit
 test of the registers (``make test-timebase``), ``make formal-playout`` is the
 bounded proof of the play-out timing, and ``make model`` runs the slot ring
-models described in ``models.rst``.
+models described in ``models.rst``. Every test named here passes in
+``make test``.
 
 .. list-table::
    :header-rows: 1

@@ -121,17 +121,21 @@ The synthesis figures are in `doc/results.rst`, the test plan in
   rise per stream are not measured, because the uplink is not built.
 - `make pnr` has not completed. At `MAX_PRB_P = 64` the block is still about
   144,000 cells, because only the macros shrink with the carrier, so a
-  layout split by unit is needed. The run was stopped in global placement. The gate-level run from X in Icarus has
-  not been run.
+  layout split by unit is needed. The run was stopped in global placement.
+  The gate-level run from X in Icarus has not been run.
 - The `make synth` figures cover the downlink only. Synthesis removes the
   uplink buffer while its ports are idle.
 - The DL no-loss proof is bounded at depth 24, which does not reach the reuse
   of a slot after its clear (about 29 cycles at the proof size). An
   unbounded run with abc pdr did not finish. Slot reuse is covered by
   simulation only.
+- A packet whose slot is taken while its beats are stalled is counted in
+  `DL_UNDERRUN` when its next beat arrives, so one whose tail never arrives
+  is not counted.
 - The coverage target (90% of lines and branches) is not built yet.
-- `make mutants` takes about 35 minutes, most of it Verilator builds, so CI
-  runs well past its ten-minute aim.
+- CI runs well past its ten-minute aim: `.ci/run` took 27 minutes on an
+  8-core machine, of which `make mutants` took 14 and `make test` 13, most of
+  it Verilator builds.
 - The top-level tests keep out stimulus where the specification leaves the
   cycle open: clearing ENABLE during a play-out, frames while the timebase
   aligns, and an abandon within 8 cycles of a frame's first beat.
