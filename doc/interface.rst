@@ -47,8 +47,7 @@ released the first cycle after reset.
      - 0 until the first play-out
    * - ``comb_ready_o``
      - 0
-     - 0 until the initial clear ends (3,312 cycles), and 0 while the uplink
-       is not built
+     - 1 in every cycle
    * - ``pready_o``
      - 0
      - 1 in every cycle (no wait states)
@@ -62,6 +61,10 @@ puts every DL slot into CLEAR. The three DL slots are then cleared in
 parallel in 3,312 cycles. ``CTRL.ENABLE`` is 0 after reset, so the timebase
 schedules nothing until software sets it. A frame whose beats straddle the
 reset is not recognised. The first beat taken after reset starts a new frame.
+Reset also frees every UL context and slot, ends a UL frame on the transmit
+port at once without a last beat, empties the pacer's bucket and sets every
+stream's egress sequence to 0. A combiner beat in the first cycle after reset
+is taken, and one with ``comb_first_i`` starts a symbol.
 
 Ports
 -----
@@ -212,7 +215,7 @@ Ports
    * - ``comb_ready_o``
      - out
      - 1
-     - low only in reset and during the initial clear
+     - 0 only in reset
 
 .. list-table:: APB4 slave
    :header-rows: 1
@@ -399,13 +402,20 @@ the cycle of a frame's first beat.
 Scheduling
 ~~~~~~~~~~
 
-Software sets ``CTRL.ENABLE``. In the first cycle the timebase sees it, it
-takes the block time ``T_a`` and aligns itself (at most 100 cycles, during
-which no instant fires). The first symbol it schedules is the first one with
-``W(n) >= T_a + 11,000 ns``. Earlier symbols are neither scheduled nor
-counted. From there it schedules every symbol in order. Clearing
-``CTRL.ENABLE`` abandons every scheduled symbol (see below) and stops the
-schedule.
+Software sets ``CTRL.ENABLE``. With ``w`` the APB access cycle of that
+write, the timebase takes the block time ``T_a`` of cycle ``w + 1``, and the
+schedule runs from cycle ``w + 2``, the first in which ``STATUS.RUNNING``
+reads 1. The timebase then aligns itself for exactly 256 cycles, ``w + 2`` to
+``w + 257``, and no instant fires during them. The first symbol it schedules
+is the first one with ``W(n) >= T_a + 11,000 ns``. Earlier symbols are neither
+scheduled nor counted. From there it schedules every symbol in order.
+
+Clearing ``CTRL.ENABLE`` in APB access cycle ``w`` stops the schedule, and
+``STATUS.RUNNING`` reads 0 from cycle ``w + 2``. That cycle is the abandon
+cycle of the stop, and the downlink does in it what a time step does in its
+step cycle (see Time step), with three differences. ``TIME_STEPS`` and
+``IRQ_STATUS.TIME_STEP`` do not count it, no symbol is counted as skipped, and
+the timebase does not align again until ``CTRL.ENABLE`` is set.
 
 The configuration of a symbol is the active set at the moment the timebase
 generated the first symbol of its slot. A committed set therefore takes effect
@@ -435,18 +445,31 @@ A symbol that breaks one of them is abandoned and counted.
 Time step
 ~~~~~~~~~
 
-In the step cycle every symbol whose window has opened and whose play-out has
-not completed is abandoned and counted once. A play-out in progress sends the
-beat of the step cycle with ``pre_last_o`` and ``pre_abort_o`` set and no beat
-after it. A symbol in prefetch sends nothing, and so does a symbol whose
-play-out instant is the step cycle. Every DL slot that was RECEIVING
-or PLAYING goes to CLEAR, and the abandoned slots are cleared in parallel in
-3,312 cycles. Scheduled symbols whose window had not opened are dropped
-without being counted.
+The step cycle is the abandon cycle ``A`` of the step. Every symbol that
+holds a DL slot in cycle ``A - 1`` (RECEIVING or PLAYING) is abandoned and
+counts once in ``ABANDONED``. A symbol whose window opened without a slot was
+counted at its window open and is not counted again. Every such slot goes to
+CLEAR in cycle ``A``, and the abandoned slots are cleared in parallel in
+3,312 cycles. Sections of a symbol abandoned before its prefetch are not
+counted in ``DL_MISSING``. Scheduled symbols whose window had not opened are
+dropped without being counted, and no instant at or after ``A`` of a symbol
+scheduled before it is acted on.
 
-The timebase then aligns again at ``T_a``, the block time of the step cycle.
-The first symbol scheduled is the first with ``W(n) >= T_a + 11,000 ns``, by
-which time every DL slot is FREE again. Symbols with ``T_a <= W(n) < T_a +
+The precoder port sees the abandon as follows.
+
+- A play-out in progress sends the beat of cycle ``A`` with ``pre_last_o``
+  and ``pre_abort_o`` set and no beat after it. This holds even when that
+  beat carries RE ``K - 1``, and the symbol then counts in ``ABANDONED`` and
+  not in ``DL_PLAYED``.
+- A symbol whose last beat left in cycle ``A - 1`` or earlier has completed.
+  It counts in ``DL_PLAYED`` and is not abandoned.
+- A symbol in prefetch sends nothing, and so does a symbol whose play-out
+  instant is ``A``.
+
+The timebase then aligns again at ``T_a``, the block time of the step cycle,
+for exactly 256 cycles, ``A`` to ``A + 255``. The first symbol scheduled is the
+first with ``W(n) >= T_a + 11,000 ns``, by which time every DL slot is FREE
+again. Symbols with ``T_a <= W(n) < T_a +
 11,000 ns`` are skipped and counted as abandoned. ``TIME_STEPS`` counts every
 step, and ``IRQ_STATUS.TIME_STEP`` is set. A step while the schedule is
 stopped is counted and otherwise ignored.
@@ -465,11 +488,14 @@ first that fails decides the outcome.
    ``ETHERTYPE``, its message type is not 0x01, 0x02 or 0x03, its stream is
    above 15, its PRB count is zero, a U-plane packet has ``18 + 48 x count >
    MTU``, or a C-plane frame is not a single beat of 32 to 60 bytes.
-2. Window. When the schedule is stopped, or the frame's symbol has no open
-   window in the cycle of its first beat, the frame is early if its symbol is
-   at or after the next symbol whose window has not yet opened, and late
-   otherwise. When the schedule is stopped, or while it aligns and no such
-   next symbol is known, every such frame is early.
+2. Window. The window of a symbol with a DL slot is open from ``W(n)``
+   until ``C(n)``, and it also closes in the cycle its slot leaves
+   RECEIVING. A frame whose symbol has no open window in the cycle of its
+   first beat is early when the schedule is stopped or aligning in that
+   cycle, whatever its symbol. Otherwise it is early if its symbol is at or
+   after the next symbol whose window has not yet opened, and late if not.
+   After an alignment the next such symbol is the first one scheduled, so
+   frames of older symbols, the skipped ones included, are late.
 3. Range, against the symbol's own snapshot. A stream at or above its layer
    count, or ``start + count`` above its PRB count, is malformed.
 4. Sequence, kept per message type (DL U-plane, DL C-plane, UL C-plane) and
@@ -525,6 +551,22 @@ written.
 ``RX_FRAMES`` counts every frame, so it equals the sum of the outcome
 counters once the ingress is idle.
 
+A DL frame is decided over several cycles, and its symbol's slot can leave
+RECEIVING in the meantime, at the prefetch or at an abandon. With the frame's
+first beat in cycle ``t`` and the slot leaving in cycle ``c``, the outcome is
+as follows.
+
+- ``c <= t``. The window is closed, and check 2 decides.
+- ``t + 1 <= c <= t + 4``. Checks 1 to 4 are made as usual, and the sequence
+  state is updated. A frame that passes them is unmatched (``RX_UNMATCHED``)
+  if it is a U-plane packet and a conflict (``RX_CONFLICT``) if it is a DL
+  C-plane frame. The frame writes no rows and is not an underrun.
+- ``c >= t + 5``. The frame is decided as if the slot had stayed. An accepted
+  U-plane packet then loses its beats and counts in ``DL_UNDERRUN`` as stated
+  under Row writes, and it still counts in ``RX_ACCEPT_U`` when its last beat
+  comes with the right length. With ``c <= t + 8`` even its first beat is
+  lost, so it writes no rows.
+
 Section table
 ~~~~~~~~~~~~~
 
@@ -555,12 +597,29 @@ Row writes
 Beat ``m`` of an accepted U-plane packet writes REs
 ``k = 12 x start - 8 + 16 m + i`` of layer ``stream`` for every lane ``i``
 whose ``k`` lies in the packet's own range ``[12 x start, 12 x (start +
-count))``. A write reaches the symbol's slot only while the slot is
-RECEIVING. A packet that still has beats to write when its slot leaves
-RECEIVING loses them and is counted once in ``DL_UNDERRUN``, whatever took the
-slot (prefetch, abandon or time step). From the cycle its slot leaves
-RECEIVING no further beat of the packet is written, even after the slot has
-been given to another symbol.
+count))``. A beat taken in cycle ``t_m`` is checked against its slot in cycle
+``t_m + 5`` and reaches the banks in cycle ``t_m + 8``. It is written only if
+the slot is RECEIVING in cycle ``t_m + 8``.
+
+A beat is one that the packet would write when it has a lane in the packet's
+range and is not a last beat that fails the length check. A beat not yet
+checked in cycle ``c`` (taken after ``c - 5``, or not taken yet) counts as one
+it would write when its place in the packet holds REs of the range, because
+its length is not known then. When the slot leaves RECEIVING in cycle ``c``,
+whatever took it (prefetch, abandon or time step), every beat the packet
+would write with ``t_m + 8 >= c`` is lost. A packet that loses any beat
+counts exactly once in ``DL_UNDERRUN``, in one of two cycles.
+
+- In cycle ``c``, when a beat that it would write is checked in cycle ``c`` or
+  later (``t_m >= c - 5`` or not taken yet). This includes a packet whose
+  tail the MAC holds back with ``s_axis_tvalid_i`` low, even if the tail
+  never comes.
+- Otherwise in cycle ``t_m + 8`` of its first lost beat, which lies between
+  ``c`` and ``c + 2``.
+
+The counter counts an event of cycle ``X`` at the end of cycle ``X + 1``, so
+an APB read from cycle ``X + 2`` on sees it. No beat of the packet is written
+from cycle ``c`` on, even after the slot has been given to another symbol.
 
 Play-out
 ~~~~~~~~
@@ -581,43 +640,178 @@ The DL slot ring pointer advances only when a slot is allocated.
 Uplink
 ------
 
-The uplink scheduler, pacer and egress framer follow this section. They are
-not built yet (see the README's known issues), and the ports stay inactive.
+The uplink takes symbols column by column from the combiner into the UL
+buffer, and sends each described section back to the MAC as one-layer
+packets once its symbol is complete.
 
-- A combiner beat with ``comb_first_i`` starts symbol ``comb_symbol_i`` in the
-  next UL slot. The symbol is complete, and its slot FULL, once its ``K``-th
-  column has been written to the banks, with ``K`` from the symbol's UL
-  context. A new first beat before the ``K``-th beat makes the symbol
-  incomplete. It is discarded and the new symbol fills the same slot. Beats past ``K`` are
-  discarded. A symbol without a live UL context is discarded. Each of these
-  counts in ``UL_INCOMPLETE``.
-- A UL context is allocated at the symbol's window open, holds up to 64
-  descriptors like the DL, and is freed when its symbol has been drained,
-  abandoned or found incomplete, and at the latest at ``S(n) +`` the largest
-  ``UL_DEADLINE``, when unsent sections count in ``UL_LATE``.
-- A section of stream ``s`` has the deadline ``S(n) + UL_DEADLINE[s]``. No
-  packet of a symbol starts before ``S(n) + UL_TX_OPEN``. Among the complete
-  symbols (at most two) the scheduler sends the (symbol, stream) class with
-  the earliest deadline first, ties to the older symbol and then the lower
-  stream. Inside a class, entries go in index order, and a section is split
-  into packets of at most ``max_pkt_prbs`` PRBs.
-- A packet starts only if its last beat can leave by its deadline. A packet
-  that cannot is dropped with the rest of its section and counted in
-  ``UL_LATE``.
-- Whenever a UL slot is released under a frame on the wire, for any reason
-  (overrun, context expiry or time step), the frame is finished with zero
-  payload and ``m_axis_tuser_o`` set on its last beat. The frame notes the
-  release in the cycle it happens, so it never reads the slot again after
-  the slot has been refilled.
-- When the combiner starts symbol ``n + 2`` while sections of ``n`` are still
-  pending, those sections are dropped and counted in ``UL_OVERRUN``.
-- The pacer is a token bucket in 1/16-byte units, adding ``PACER_RATE`` per
-  cycle, capped at the charge of one largest packet. A packet's charge is its
-  frame bytes plus ``PACER_OVERHEAD``. A packet starts only when the bucket
-  holds its whole charge, which is then taken.
-- The framer writes ``MAC_DA``, ``MAC_SA``, ``ETHERTYPE``, type 0x04 and the
-  packet's fields, and a per-stream 16-bit sequence number that rises by one
-  per packet, including a packet ended with ``m_axis_tuser_o``.
+Contexts and descriptors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each symbol that gets a DL slot at its window open also gets one of four UL
+contexts. The context records ``S(n)``, the symbol number and the symbol's
+snapshot (``L`` and ``PRBS``), and holds 64 descriptor entries, one per
+``{stream, section[1:0]}``, as on the downlink. A symbol whose window opens
+while all four UL contexts are live gets none. Check 9 of the configuration
+check keeps a passed set from needing a fifth.
+
+A UL C-plane frame that passes checks 1 to 4 is stored in the context of its
+symbol when its entry is free (``RX_ACCEPT_C``). It is a conflict
+(``RX_CONFLICT``) when the entry is occupied or the symbol has no UL context.
+A descriptor holds the section id, start PRB and PRB count. A descriptor
+stored while its symbol fills or is pending is sent with the others.
+
+A context is freed when its symbol has been drained, when the symbol is
+discarded as incomplete, when its slot is taken by an overrun, when a time
+step or a cleared ``CTRL.ENABLE`` abandons the schedule, and at the latest at
+its expiry instant ``E(n) = S(n) + max(UL_DEADLINE)``. The maximum is taken
+over the table of the set active when the context is allocated, and ``E(n)``
+stays fixed from then on. At expiry every section with a packet not yet
+started counts once in ``UL_LATE``. A context freed in a cycle in which a
+window opens is not given to that window.
+
+The UL context of a symbol that the play-out rule abandons at its prefetch
+stays live, because that rule concerns the downlink only. Sections left
+unsent when a time step or a cleared ``CTRL.ENABLE`` frees their context are
+not counted in any UL counter. Their symbols count in ``ABANDONED`` by the
+downlink rules. A time step frees every UL context and releases every UL
+slot so that both are free in the step cycle, and a cleared ``CTRL.ENABLE``
+does the same in the abandon cycle of the stop.
+
+Combiner intake
+~~~~~~~~~~~~~~~
+
+``comb_ready_o`` is 0 in reset and 1 in every cycle after it. The combiner
+cannot be stalled, and a beat with ``comb_valid_i`` low is ignored.
+
+- A beat with ``comb_first_i`` starts symbol ``comb_symbol_i`` as column
+  ``k = 0``. Each later beat is the next column. The symbol is complete after
+  exactly ``K = 12 x PRBS`` columns, with ``PRBS`` from its context.
+- The first beat looks up the context of ``comb_symbol_i``. With no live
+  context, or one whose symbol has already started filling or has expired,
+  the whole symbol is discarded and counts once in ``UL_INCOMPLETE``. Such a
+  symbol takes no slot, so it neither overruns a pending symbol nor counts
+  as the previous symbol for the choice of slot.
+- A symbol is written into the next UL slot. When the previous symbol was
+  left incomplete, that is its own slot. Otherwise it is the slot after the
+  last one filled, in ring order.
+- When that slot still holds an older symbol (the combiner started symbol
+  ``n + 2`` while ``n`` is not drained), the older symbol is dropped. Its
+  slot is released in the cycle after the first beat. Each of its sections
+  with a packet not yet started counts once in ``UL_OVERRUN``, also when its
+  context had expired but was not yet freed, and its context is freed.
+- A first beat that comes before the ``K``-th column of the symbol filling
+  makes that symbol incomplete. It is discarded, counts once in
+  ``UL_INCOMPLETE``, its context is freed, and the new symbol fills the same
+  slot. This holds whatever the new symbol number is, so a repeated number
+  ends the filling symbol and is then itself discarded for want of a context
+  (two counts).
+- Beats after the ``K``-th column are discarded. A symbol that receives any
+  counts once in ``UL_INCOMPLETE``, and it is sent as normal.
+- A symbol whose context is freed while it fills (expiry, time step or a
+  cleared ``CTRL.ENABLE``) is discarded with its remaining beats and counts
+  once in ``UL_INCOMPLETE``.
+
+Lanes of layers at or above ``L`` are stored but never read.
+
+Scheduling
+~~~~~~~~~~
+
+A complete symbol is pending until every one of its sections has been sent or
+dropped. At most two symbols are pending, one per UL slot. The sections of one
+symbol and one stream form a class with the deadline
+
+- ``D(n, s) = S(n) + UL_DEADLINE[s]``
+
+taken from the table of the active set. A class is eligible while its symbol
+is complete, the block time is at or past ``S(n) + UL_TX_OPEN`` and it has
+sections left. The scheduler starts packets one at a time. Each packet comes
+from the eligible class with the earliest deadline, ties going to the older
+symbol and then to the lower stream. Inside a class, sections go in entry
+order (``section[1:0]`` ascending), and a section is sent as packets of
+``max_pkt_prbs`` PRBs from its start PRB, the last one taking the rest.
+``max_pkt_prbs`` is that of the active set when each packet starts.
+
+A packet of ``count`` PRBs is a frame of ``32 + 48 x count`` bytes and
+``beats = ceil((32 + 48 x count) / 64)`` beats. Beat ``m`` carries REs ``k =
+12 x start - 8 + 16 m + i`` of layer ``stream`` in lane ``i``, for the lanes
+inside the packet's range. Lanes 0 to 7 of beat 0 hold the header, and every
+byte outside ``tkeep`` is zero.
+
+A packet starts in cycle ``t`` (block time ``T``) only when all of these hold.
+
+- Its class is the one chosen above.
+- ``T >= S(n) + UL_TX_OPEN``.
+- ``T + ceil((UL_START_LAT + beats - 1) x 3.125) <= D(n, s)``, so its last
+  beat can leave by the deadline when ``m_axis_tready_i`` stays high. A
+  packet that fails this is dropped with the rest of its section, which
+  counts once in ``UL_LATE``, and the next section is taken.
+- The pacer holds the packet's charge.
+- The previous packet has issued its last buffer read.
+
+``UL_START_LAT`` is 8 cycles. With ``m_axis_tready_i`` high since the start,
+the packet's first beat is offered in cycle ``t + 8`` and one beat follows
+every cycle. Back-to-back packets leave with no idle cycle between them when
+the pacer allows.
+
+The scheduler sees a change of eligibility, of a context or of the deadline
+table within ``UL_CHOICE_LAT = 16`` cycles. The order of two packets whose
+classes changed eligibility within 16 cycles before the first one's start is
+free, and so is the order in the 16 cycles after a set with another deadline
+table becomes active. Every other order is as stated.
+
+A symbol is drained when all its sections are sent or dropped and the last
+read of its last packet has left the buffer. Its slot and context are then
+freed.
+
+Pacer
+~~~~~
+
+The bucket ``b`` counts 1/16 bytes. It is 0 in the first cycle after reset
+and follows ``b(t + 1) = min(cap, b(t) + PACER_RATE - charge taken in t)``,
+with the cap at the charge of one largest packet, ``16 x (32 + 48 x
+max_pkt_prbs + PACER_OVERHEAD)``. A packet's charge is ``16 x (32 + 48 x
+count + PACER_OVERHEAD)``. A packet starts in cycle ``t`` only when ``b(t) +
+PACER_RATE`` holds its whole charge, so a start may spend the gain of its own
+cycle. The bucket never goes negative, so the bytes of
+packets started in any window of ``T`` cycles are at most ``PACER_RATE x T /
+16`` plus the bytes of one largest packet's charge. ``PACER_RATE``,
+``PACER_OVERHEAD`` and the cap come from the active set, and a bucket above
+a lowered cap is cut to it in the next cycle. The bound holds for packet
+starts. A MAC that holds ``m_axis_tready_i`` low delays frames already
+started, and can then see more on its own port in a window.
+
+Egress frames
+~~~~~~~~~~~~~
+
+The framer writes ``MAC_DA``, ``MAC_SA`` and ``ETHERTYPE`` of the active set,
+message type 0x04, the stream, the symbol number, the section id, the
+packet's own start PRB and PRB count, a sequence number and zero reserved
+bytes. Each stream has its own 16-bit sequence, 0 after reset, which rises
+by one for every frame of the stream, killed frames included, and wraps.
+
+The transmit port follows AXI4-Stream. ``m_axis_tready_i`` may be low in any
+cycle. A beat is held with its data until it is taken, and no beat is lost or
+repeated. ``m_axis_tkeep_o`` is all ones except on the last beat, where it
+covers the frame's last bytes from byte 0.
+
+A frame is killed when its slot is released before the frame's last buffer
+read, that is by an overrun, by its context's expiry, by a time step or by a
+cleared ``CTRL.ENABLE``. It is killed from the cycle of the release, and a
+frame that starts in that cycle is killed at once. A killed frame keeps its
+header, length and sequence number, reads nothing more from the buffer, and
+ends with ``m_axis_tuser_o`` set on its last beat. Each of its payload beats
+carries either its own data or zero. Killed frames count in ``UL_KILLED``,
+the others in ``UL_PACKETS`` and ``UL_BYTES`` when their last beat is taken.
+
+Line-rate figure
+~~~~~~~~~~~~~~~~
+
+The drain time of a symbol is measured with ``m_axis_tready_i`` high, from
+the cycle the first beat of its first packet is offered to the cycle the last
+beat of its last packet is taken, both included. This window holds every
+byte of the symbol. For 16 layers by 275 PRBs at ``PACER_RATE = 625`` the
+target is 1.05 times the line time of 211,200 bytes, that is 17.74 us or
+at most 5,677 cycles.
 
 Registers
 ---------
@@ -669,7 +863,9 @@ exactly the set that was checked.
      - IRQ_STATUS
      - W1C
      - 0
-     - bit 0 APPLIED, bit 1 REFUSED, bit 2 TIME_STEP
+     - bit 0 APPLIED, bit 1 REFUSED, bit 2 TIME_STEP, bit 3 UL_LATE, bit 4
+       UL_OVERRUN, bit 5 UL_INCOMPLETE, each set in the cycle its counter
+       counts
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -856,11 +1052,11 @@ events of that cycle.
    * - 15
      - 0x33C
      - UL_INCOMPLETE
-     - combiner symbols discarded
+     - combiner symbols discarded, or given beats past their ``K``-th
    * - 16
      - 0x340
      - UL_LATE
-     - UL sections dropped at a deadline
+     - UL sections dropped at a deadline or at their context's expiry
    * - 17
      - 0x344
      - UL_OVERRUN
@@ -868,7 +1064,15 @@ events of that cycle.
    * - 18
      - 0x348
      - UL_PACKETS
-     - UL packets sent
+     - UL frames sent whole, counted when their last beat is taken
+   * - 19
+     - 0x34C
+     - UL_BYTES
+     - bytes of the frames in UL_PACKETS, header included
+   * - 20
+     - 0x350
+     - UL_KILLED
+     - UL frames ended with ``m_axis_tuser_o``
 
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
@@ -938,9 +1142,83 @@ Concurrent requests
      - late
    * - window open in the cycle of a frame's first beat
      - in the window
-   * - abandon or time step between a frame's first beat and its table lookup
-     - U-plane unmatched, C-plane conflict
-   * - prefetch while a packet of the symbol is still arriving
-     - the rest of the packet is discarded and counted as underrun
+   * - DL slot leaves RECEIVING 1 to 4 cycles after a frame's first beat
+     - U-plane unmatched, DL C-plane conflict, no rows written
+   * - DL slot leaves RECEIVING 5 or more cycles after a frame's first beat
+     - decided as usual, an accepted packet loses the beats that reach the
+       banks from then on (Row writes)
+   * - prefetch or abandon while a packet of the symbol is still arriving,
+       or held back by the MAC
+     - the rest of the packet is discarded and counted once as underrun, in
+       the cycle given under Row writes
+   * - abandon in the cycle of a symbol's last precoder beat
+     - the beat goes out with ``pre_abort_o``, the symbol counts as
+       abandoned, not as played
+   * - ENABLE cleared during a play-out
+     - the beat of the abandon cycle ``w + 2`` is the last, with
+       ``pre_abort_o``
+   * - frame during the 256 alignment cycles after an enable or a time step
+     - early, whatever its symbol
    * - ENABLE cleared and COMMIT set in one write
      - the schedule stops, then the set applies at once if it passes
+   * - combiner first beat for a slot whose frame is on the wire
+     - the older symbol is dropped, the frame is killed
+   * - context expiry in the cycle its symbol's last packet starts
+     - the packet is killed at once, its section is not counted late
+   * - combiner first beat and the K-th column of the symbol filling in one
+       cycle
+     - not possible, one beat per cycle
+   * - overrun and the scheduler's start of a packet of the dropped symbol in
+       one cycle
+     - the packet is killed at once
+   * - UL C-plane descriptor for a symbol already drained, or decided in the
+       cycle its context is freed for any reason
+     - the descriptor is a conflict
+   * - UL context expiry and a window open in one cycle
+     - the freed context is not given to that window
+
+Uplink unit interfaces
+----------------------
+
+These internal interfaces are fixed in ``mfh_pkg`` and wired in
+``mfh_top``. They are not visible at the block's ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - rule
+   * - timebase, UL contexts
+     - ``ev_dl_open``, ``ev_dl_open_start`` (``S(n)``), ``ev_abandon``
+     - the event is seen in the cycle before the instant, as on the DL
+   * - ingress, UL contexts
+     - ``st_req`` with ``ul`` set, ``st_rsp``
+     - answered two cycles after the request, like the DL section table,
+       which answers only DL requests
+   * - UL contexts, UL buffer ring
+     - alloc, advance, release, abandon
+     - the contexts own every ring request. A slot turns FULL only once its
+       ``K``-th column has reached the banks
+   * - UL contexts, scheduler and egress
+     - ``ctx[4]`` (``mfh_ul_ctx_t``), ``pending[4][64]``
+     - registered. ``full`` drops no later than the cycle the slot leaves
+       FULL. ``pending`` marks entries with a packet not yet started
+   * - scheduler, UL contexts
+     - descriptor read (``desc_rd_*``), ``sect_done``, ``busy``
+     - a read is answered in the cycle after it is accepted. ``sect_done``
+       clears the entry when its last packet starts or the section is
+       dropped. A context is drained only while ``busy`` is low
+   * - scheduler, pacer
+     - ``pace_bytes``, ``pace_ok``, ``pace_take``
+     - ``pace_ok`` is combinational on the bytes, ``pace_take`` is the
+       start cycle
+   * - scheduler, egress
+     - ``pkt_valid``, ``pkt_ready``, ``pkt`` (``mfh_ul_pkt_t``)
+     - the handshake cycle is the packet's start. ``pkt_ready`` is high only
+       when the egress can issue the first read in the next cycle
+   * - egress, UL buffer
+     - row read request and read data
+     - the egress issues every read of a packet, and none once its frame is
+       killed. ``busy[c]`` stays high until the last read of context ``c``
+       has passed the bank stage

@@ -42,6 +42,8 @@ module mfh_ingress
   localparam int unsigned REC_DELAY = 3;  // decision records behind the check stage
   localparam logic signed [KS_W-1:0] BEAT_RES = KS_W'(LANES);
   localparam logic [LANES-1:0] FIRST_BEAT_LANES = {{(LANES - HDR_LANES) {1'b1}}, {HDR_LANES{1'b0}}};
+  localparam int unsigned TAG_W = 2;  // packets in flight from the write stage to the discard
+  localparam int unsigned TAGS = 1 << TAG_W;
 
   // Decision of one frame, carried alongside its first beat
   typedef struct packed {
@@ -366,6 +368,8 @@ module mfh_ingress
   logic            [           1:0] frame_slot_q;
   logic            [     SYM_W-1:0] frame_symbol_q;
   logic                             frame_cut_q;
+  logic                             frame_open_q;  // last beat not yet through the write stage
+  logic            [     TAG_W-1:0] frame_tag_q;
   logic            [   LAYER_W-1:0] frame_layer_q;
   logic signed     [      KS_W-1:0] frame_k_q;
   logic signed     [      KS_W-1:0] frame_remaining_q;
@@ -379,6 +383,7 @@ module mfh_ingress
   logic            [           1:0] cur_slot;
   logic            [     SYM_W-1:0] cur_symbol;
   logic                             cur_cut;
+  logic            [     TAG_W-1:0] cur_tag;
   logic            [   LAYER_W-1:0] cur_layer;
   logic signed     [      KS_W-1:0] cur_k;
   logic signed     [      KS_W-1:0] cur_remaining;
@@ -409,6 +414,7 @@ module mfh_ingress
       cur_slot      = head.slot;
       cur_symbol    = head.symbol;
       cur_cut       = 1'b0;
+      cur_tag       = frame_tag_q + 1'b1;
       cur_layer     = head.layer;
       cur_k         = head.k_first;
       cur_remaining = head.remaining;
@@ -423,6 +429,7 @@ module mfh_ingress
       cur_slot      = frame_slot_q;
       cur_symbol    = frame_symbol_q;
       cur_cut       = frame_cut_q;
+      cur_tag       = frame_tag_q;
       cur_layer     = frame_layer_q;
       cur_k         = frame_k_q;
       cur_remaining = frame_remaining_q;
@@ -463,6 +470,17 @@ module mfh_ingress
   assign cut   = cur_cut || !context_live(dl_ctx_i, cur_slot, cur_symbol);
   assign write = due && !cut;
 
+  // Cut while REs of its range are still to come, in a beat or in a stall
+  logic frame_live;
+  logic frame_waiting;
+  logic cut_count;
+
+  assign frame_live = context_live(dl_ctx_i, frame_slot_q, frame_symbol_q);
+  assign frame_waiting = frame_open_q && frame_uplane_q && (frame_outcome_q == RX_ACCEPT_U)
+      && (frame_remaining_q > 0);
+  assign cut_count = beat.valid ? (due && cut && !cur_cut)
+      : (frame_waiting && !frame_cut_q && !frame_live);
+
   always_comb begin
     emit         = 1'b0;
     emit_outcome = cur_outcome;
@@ -482,6 +500,8 @@ module mfh_ingress
       frame_slot_q      <= '0;
       frame_symbol_q    <= '0;
       frame_cut_q       <= 1'b0;
+      frame_open_q      <= 1'b0;
+      frame_tag_q       <= '0;
       frame_layer_q     <= '0;
       frame_k_q         <= '0;
       frame_remaining_q <= '0;
@@ -496,6 +516,8 @@ module mfh_ingress
       frame_slot_q      <= cur_slot;
       frame_symbol_q    <= cur_symbol;
       frame_cut_q       <= cut;
+      frame_open_q      <= !beat.last;
+      frame_tag_q       <= cur_tag;
       frame_layer_q     <= cur_layer;
       frame_k_q         <= cur_k + BEAT_RES;
       // Held once it runs out, so a long frame cannot wrap it
@@ -506,15 +528,13 @@ module mfh_ingress
       frame_re_low_q    <= cur_re_low;
       frame_re_high_q   <= cur_re_high;
     end else begin
-      frame_cut_q <= frame_cut_q || !context_live(dl_ctx_i, frame_slot_q, frame_symbol_q);
+      frame_cut_q <= frame_cut_q || !frame_live;
     end
   end
 
   // ROW WRITE OUTPUT
   logic                       wr_valid_q;
-  logic                       due_q;
-  logic                       due_first_q;
-  logic                       due_cut_q;
+  logic        [   TAG_W-1:0] wr_tag_q;
   logic        [         1:0] wr_slot_q;
   logic        [ LAYER_W-1:0] wr_layer_q;
   logic signed [    KS_W-1:0] wr_k_q;
@@ -526,21 +546,16 @@ module mfh_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q   <= 1'b0;
-      due_q        <= 1'b0;
-      due_first_q  <= 1'b0;
-      due_cut_q    <= 1'b0;
       wr_lane_en_q <= '0;
     end else begin
       wr_valid_q   <= write;
-      due_q        <= due;
-      due_first_q  <= due && beat.sop;
-      due_cut_q    <= due && cut;
       wr_lane_en_q <= write ? lanes : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     wr_slot_q    <= cur_slot;
+    wr_tag_q     <= cur_tag;
     wr_layer_q   <= cur_layer;
     wr_k_q       <= cur_k;
     wr_data_q    <= beat_data.data;
@@ -556,37 +571,46 @@ module mfh_ingress
   assign wr_data_o    = wr_data_q;
 
   // UNDERRUN
-  // A beat is lost when the buffer discards it, which it reports CTB_WR_LAT
-  // cycles after the write, or when its packet was cut here. Both kinds go
-  // down one pipeline in beat order, so a packet is counted once, at its
-  // first lost beat.
-  logic [CTB_WR_LAT-1:0] sent_due_q;
-  logic [CTB_WR_LAT-1:0] sent_first_q;
-  logic [CTB_WR_LAT-1:0] sent_cut_q;
-  logic                  lost;
-  logic                  underrun_counted_q;
-  logic                  underrun;
+  // A packet is counted once. One cut with REs still to come is counted in
+  // the cycle of the cut. One whose last writes were already on their way is
+  // counted when the buffer discards the first of them, CTB_WR_LAT cycles
+  // after the write. Tags tell the packets in that window apart.
+  logic [CTB_WR_LAT-1:0]            sent_write_q;
+  logic [CTB_WR_LAT-1:0][TAG_W-1:0] sent_tag_q;
+  logic [      TAGS-1:0]            counted_q;
+  logic [     TAG_W-1:0]            cut_tag;
+  logic [     TAG_W-1:0]            lost_tag;
+  logic                             lost_count;
+  logic [           1:0]            underrun;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_due_q   <= '0;
-      sent_first_q <= '0;
-      sent_cut_q   <= '0;
+      sent_write_q <= '0;
     end else begin
-      sent_due_q   <= {sent_due_q[CTB_WR_LAT-2:0], due_q};
-      sent_first_q <= {sent_first_q[CTB_WR_LAT-2:0], due_first_q};
-      sent_cut_q   <= {sent_cut_q[CTB_WR_LAT-2:0], due_cut_q};
+      sent_write_q <= {sent_write_q[CTB_WR_LAT-2:0], wr_valid_q};
     end
   end
 
-  assign lost = sent_due_q[CTB_WR_LAT-1] && (sent_cut_q[CTB_WR_LAT-1] || wr_discard_i);
-  assign underrun = lost && (sent_first_q[CTB_WR_LAT-1] || !underrun_counted_q);
+  always_ff @(posedge clk_i) begin
+    sent_tag_q <= {sent_tag_q[CTB_WR_LAT-2:0], wr_tag_q};
+  end
+
+  assign cut_tag = beat.valid ? cur_tag : frame_tag_q;
+  assign lost_tag = sent_tag_q[CTB_WR_LAT-1];
+  assign lost_count = wr_discard_i && !counted_q[lost_tag] && !(cut_count && (cut_tag == lost_tag));
+  assign underrun = 2'(cut_count) + 2'(lost_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      underrun_counted_q <= 1'b0;
-    end else if (sent_due_q[CTB_WR_LAT-1]) begin
-      underrun_counted_q <= lost || (underrun_counted_q && !sent_first_q[CTB_WR_LAT-1]);
+      counted_q <= '0;
+    end else begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if ((cut_count && cut_tag == TAG_W'(tag)) || (lost_count && lost_tag == TAG_W'(tag))) begin
+          counted_q[tag] <= 1'b1;
+        end else if (beat.valid && beat.sop && (cur_tag == TAG_W'(tag))) begin
+          counted_q[tag] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -647,10 +671,7 @@ module mfh_ingress
   `MFH_ASSERT(LanesInPacket, !wr_valid_q || ((wr_lane_en_q & ~lanes_in_range) == '0), clk_i, rst_ni)
   `MFH_ASSERT(WriteHasLanes, !wr_valid_q || (wr_lane_en_q != '0), clk_i, rst_ni)
   `MFH_ASSERT(TableLatency, st_rsp_i.valid == $past(st_req_q.valid, TABLE_LATENCY), clk_i, rst_ni)
-  `MFH_ASSERT(DiscardFollowsWrite,
-              !wr_discard_i || (sent_due_q[CTB_WR_LAT-1] && !sent_cut_q[CTB_WR_LAT-1]), clk_i,
-              rst_ni)
-  `MFH_ASSERT(WriteOnlyToLiveContext, !wr_valid_q || (due_q && !due_cut_q), clk_i, rst_ni)
+  `MFH_ASSERT(DiscardFollowsWrite, !wr_discard_i || sent_write_q[CTB_WR_LAT-1], clk_i, rst_ni)
   `MFH_ASSERT(RecordWithFirstBeat, (beat.valid && beat.sop) == head.valid, clk_i, rst_ni)
   `MFH_ASSERT(WindowMatchUnique, !(in_valid_q && in_sop_q) || $onehot0(window_match), clk_i, rst_ni)
   `MFH_ASSERT(TableSlotInRange, !st_req_q.valid || (st_req_q.slot < 2'(DL_SLOTS)), clk_i, rst_ni)

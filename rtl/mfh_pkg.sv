@@ -214,7 +214,7 @@ package mfh_pkg;
     logic rx_unmatched;
     logic rx_conflict;
     logic [6:0] dl_missing;  // sections, counted at prefetch
-    logic dl_underrun;
+    logic [1:0] dl_underrun;  // packets, a cut and a discard can meet in one cycle
     logic [2:0] abandoned;  // symbols
     logic dl_played;
     logic time_step;
@@ -246,6 +246,54 @@ package mfh_pkg;
     logic valid;
     mfh_rx_outcome_e outcome;  // accept, conflict, unmatched or duplicate
   } mfh_st_rsp_t;
+
+  // UPLINK
+  parameter int unsigned UL_CTX_W = $clog2(UL_CONTEXTS);
+  parameter int unsigned UL_ENTRIES = LAYERS * SECTIONS_PER_STREAM;  // per context
+  parameter int unsigned UL_ENTRY_W = $clog2(UL_ENTRIES);
+  parameter int unsigned UL_START_LAT = 8;  // packet start to its first beat, tready high
+  parameter int unsigned UL_CHOICE_LAT = 16;  // eligibility changes seen within this
+  parameter int unsigned FRAME_BYTES_W = 14;  // up to 9,032 bytes
+  parameter int unsigned FRAME_BEATS_W = 8;  // up to 142 beats
+  parameter int unsigned PACER_W = 18;  // bucket in 1/16 byte, holds one largest charge
+
+  // UL context as seen by the scheduler and the egress
+  typedef struct packed {
+    logic valid;  // allocated at window open, not yet freed
+    logic full;  // every column in its slot, sections may be sent
+    logic [1:0] slot;  // UL slot, meaningful while full
+    logic [SYM_W-1:0] symbol;
+    logic [TIME_W-1:0] start_ns;  // S(n)
+    mfh_sym_cfg_t cfg;
+  } mfh_ul_ctx_t;
+
+  // Static fields of one UL descriptor, kept in RAM
+  typedef struct packed {
+    logic [SECT_W-1:0] section;
+    logic [PRB_W-1:0]  start_prb;
+    logic [PRB_W-1:0]  prb_count;
+  } mfh_ul_desc_t;
+
+  // One UL packet, handed from the scheduler to the egress at its start
+  typedef struct packed {
+    logic [UL_CTX_W-1:0] ctx;
+    logic [1:0] slot;
+    logic [LAYER_W-1:0] stream;
+    logic [SYM_W-1:0] symbol;
+    logic [SECT_W-1:0] section;
+    logic [PRB_W-1:0] start_prb;
+    logic [PRB_W-1:0] prb_count;
+  } mfh_ul_pkt_t;
+
+  // UL counter events, one cycle each
+  typedef struct packed {
+    logic ul_incomplete;  // combiner symbols discarded or overlong
+    logic [6:0] ul_late;  // sections
+    logic [6:0] ul_overrun;  // sections
+    logic ul_packet;  // good frames sent
+    logic [FRAME_BYTES_W-1:0] ul_bytes;  // their bytes
+    logic ul_killed;  // frames ended with tuser
+  } mfh_ul_cnt_ev_t;
 
   // HELPERS
   // Serial comparison of symbol numbers: a is at or after b

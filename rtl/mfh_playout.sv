@@ -204,10 +204,8 @@ module mfh_playout
     pre_abort_d  = take && ev_abandon_i;
     pre_symbol_d = take ? symbol_q : '0;
     pre_data_d   = '0;
-    if (take) begin
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        pre_data_d[layer*RE_W+:RE_W] = layer_en_q[layer] ? rd_data_i[layer*RE_W+:RE_W] : '0;
-      end
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (layer_en_q[layer]) pre_data_d[layer*RE_W+:RE_W] = rd_data_i[layer*RE_W+:RE_W];
     end
   end
 
@@ -224,7 +222,6 @@ module mfh_playout
       layer_en_q      <= '0;
       guard_pending_q <= 1'b0;
       guard_slot_q    <= '0;
-      pre_data_q      <= '0;
       pre_valid_q     <= 1'b0;
       pre_first_q     <= 1'b0;
       pre_last_q      <= 1'b0;
@@ -242,7 +239,6 @@ module mfh_playout
       layer_en_q      <= layer_en_d;
       guard_pending_q <= guard_pending_d;
       guard_slot_q    <= guard_slot_d;
-      pre_data_q      <= pre_data_d;
       pre_valid_q     <= pre_valid_d;
       pre_first_q     <= pre_first_d;
       pre_last_q      <= pre_last_d;
@@ -251,7 +247,14 @@ module mfh_playout
     end
   end
 
-  assign pre_data_o   = pre_data_q;
+  // The data register has no reset, so the port is gated to zero between beats
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      pre_data_q <= pre_data_d;
+    end
+  end
+
+  assign pre_data_o   = pre_valid_q ? pre_data_q : '0;
   assign pre_valid_o  = pre_valid_q;
   assign pre_first_o  = pre_first_q;
   assign pre_last_o   = pre_last_q;

@@ -31,7 +31,8 @@ module mfh_regs
     // Status and events
     input logic           tb_running_i,
     input logic           ring_ready_i,
-    input mfh_dl_cnt_ev_t dl_cnt_ev_i
+    input mfh_dl_cnt_ev_t dl_cnt_ev_i,
+    input mfh_ul_cnt_ev_t ul_cnt_ev_i
 );
 
   `include "mfh_assert.svh"
@@ -70,12 +71,15 @@ module mfh_regs
   localparam logic [7:0] CFG_SYM_OFFSET = 8'h40;
   localparam logic [7:0] CFG_UL_DEADLINE = 8'h80;
 
-  localparam int unsigned COUNTERS = 19;
-  localparam int unsigned CNT_INC_W = 7;
-  localparam int unsigned IRQS = 3;
+  localparam int unsigned COUNTERS = 21;
+  localparam int unsigned CNT_INC_W = FRAME_BYTES_W;  // UL_BYTES takes a whole frame at once
+  localparam int unsigned IRQS = 6;
   localparam int unsigned IRQ_APPLIED = 0;
   localparam int unsigned IRQ_REFUSED = 1;
   localparam int unsigned IRQ_TIME_STEP = 2;
+  localparam int unsigned IRQ_UL_LATE = 3;
+  localparam int unsigned IRQ_UL_OVERRUN = 4;
+  localparam int unsigned IRQ_UL_INCOMPLETE = 5;
 
   // RESET VALUES
   localparam logic [SYMBOLS_PER_SLOT-1:0][DELTA_W-1:0] RESET_OFFSETS = {
@@ -366,6 +370,9 @@ module mfh_regs
   assign irq_set[IRQ_APPLIED] = applied;
   assign irq_set[IRQ_REFUSED] = check_done & (check_code != 4'd0);
   assign irq_set[IRQ_TIME_STEP] = dl_cnt_ev_i.time_step;
+  assign irq_set[IRQ_UL_LATE] = ul_cnt_ev_i.ul_late != '0;
+  assign irq_set[IRQ_UL_OVERRUN] = ul_cnt_ev_i.ul_overrun != '0;
+  assign irq_set[IRQ_UL_INCOMPLETE] = ul_cnt_ev_i.ul_incomplete;
   assign irq_clear = (do_write && addr == ADDR_IRQ_STATUS && strb[0]) ? pwdata_i[IRQS-1:0] : '0;
 
   // A new event wins over a clear in the same cycle
@@ -401,7 +408,12 @@ module mfh_regs
     counter_inc[12] = CNT_INC_W'(dl_cnt_ev_i.abandoned);
     counter_inc[13] = CNT_INC_W'(dl_cnt_ev_i.dl_played);
     counter_inc[14] = CNT_INC_W'(dl_cnt_ev_i.time_step);
-    // The uplink counters 15 to 18 have no source until the uplink is built
+    counter_inc[15] = CNT_INC_W'(ul_cnt_ev_i.ul_incomplete);
+    counter_inc[16] = CNT_INC_W'(ul_cnt_ev_i.ul_late);
+    counter_inc[17] = CNT_INC_W'(ul_cnt_ev_i.ul_overrun);
+    counter_inc[18] = CNT_INC_W'(ul_cnt_ev_i.ul_packet);
+    counter_inc[19] = CNT_INC_W'(ul_cnt_ev_i.ul_bytes);
+    counter_inc[20] = CNT_INC_W'(ul_cnt_ev_i.ul_killed);
   end
 
   always_comb begin

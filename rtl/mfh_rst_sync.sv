@@ -1,13 +1,13 @@
 // Reset synchronizer: asynchronous assertion, release on the second clock edge.
 module mfh_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
-`include "mfh_assert.svh"
+  `include "mfh_assert.svh"
 
   logic [STAGES-1:0] sync_q;
 

@@ -75,7 +75,20 @@ module mfh_sect_table
     end
   end
 
-  assign dl_ctx_o = ctx_q;
+  // A context stops being live in the cycle its slot leaves RECEIVING, one
+  // cycle before the register is cleared, so that an abandon closes the
+  // window and the lookups in the same cycle as the buffer refuses writes.
+  mfh_dl_ctx_t [DL_SLOTS-1:0] ctx_live;
+
+  always_comb begin
+    for (int s = 0; s < DL_SLOTS; s++) begin
+      ctx_live[s]       = ctx_q[s];
+      ctx_live[s].valid = ctx_q[s].valid && (slot_state_i[s] == SLOT_RECEIVING);
+      ctx_live[s].open  = ctx_q[s].open && (slot_state_i[s] == SLOT_RECEIVING);
+    end
+  end
+
+  assign dl_ctx_o = ctx_live;
 
   // REQUEST STAGE
   // A descriptor is stored, or a U-plane packet's descriptor read, in the
@@ -97,10 +110,10 @@ module mfh_sect_table
 
   assign req_entry = {st_req_i.stream, st_req_i.section[1:0]};
   assign req_index = {st_req_i.slot, req_entry};
-  assign req_live = ctx_q[st_req_i.slot].valid && (ctx_q[st_req_i.slot].symbol == st_req_i.symbol);
+  assign req_live = ctx_live[st_req_i.slot].valid
+      && (ctx_live[st_req_i.slot].symbol == st_req_i.symbol);
 
-  // A UL C-plane descriptor is answered as stored but is not kept, since the
-  // table holds no UL contexts.
+  // UL C-plane descriptors are kept and answered by the UL contexts
   assign store = st_req_i.valid && st_req_i.cplane && !st_req_i.ul && req_live
       && !entry_valid_q[st_req_i.slot][req_entry];
   assign ram_en = st_req_i.valid && !st_req_i.ul && (store || !st_req_i.cplane);
@@ -109,7 +122,7 @@ module mfh_sect_table
     ram_wdata.section   = st_req_i.section;
     ram_wdata.start_prb = st_req_i.start_prb;
     ram_wdata.prb_count = st_req_i.prb_count;
-    if (st_req_i.ul || store) cplane_outcome = RX_ACCEPT_C;
+    if (store) cplane_outcome = RX_ACCEPT_C;
     else cplane_outcome = RX_CONFLICT;
   end
 
@@ -155,8 +168,8 @@ module mfh_sect_table
 
   assign match_entry = {match_req_q.stream, match_req_q.section[1:0]};
   assign match_index = {match_req_q.slot, match_entry};
-  assign match_live  = ctx_q[match_req_q.slot].valid
-      && (ctx_q[match_req_q.slot].symbol == match_req_q.symbol);
+  assign match_live  = ctx_live[match_req_q.slot].valid
+      && (ctx_live[match_req_q.slot].symbol == match_req_q.symbol);
   assign desc_end = END_W'(ram_rdata.start_prb) + END_W'(ram_rdata.prb_count);
   assign packet_end = END_W'(match_req_q.start_prb) + END_W'(match_req_q.prb_count);
   assign received = received_q[match_index];
@@ -171,28 +184,34 @@ module mfh_sect_table
       == END_W'(ram_rdata.prb_count));
 
   always_comb begin
-    if (match_req_q.cplane) match_outcome = match_cplane_outcome_q;
+    // A descriptor stored into a context that dies before its answer is refused
+    if (match_req_q.cplane) match_outcome = match_live ? match_cplane_outcome_q : RX_CONFLICT;
     else if (!hit) match_outcome = RX_UNMATCHED;
     else if (!accept) match_outcome = RX_DUPLICATE;
     else match_outcome = RX_ACCEPT_U;
   end
 
   // ENTRY STATE
+  // Received count and next PRB are loaded by the store and read only behind
+  // a valid entry, so they need no reset.
+  always_ff @(posedge clk_i) begin
+    if (store) begin
+      received_q[req_index] <= '0;
+      next_prb_q[req_index] <= st_req_i.start_prb;
+    end
+    if (accept) begin
+      received_q[match_index] <= received + match_req_q.prb_count;
+      next_prb_q[match_index] <= PRB_W'(packet_end);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= '0;
-      received_q    <= '0;
-      next_prb_q    <= '0;
       outstanding_q <= '0;
     end else begin
       if (store) begin
         entry_valid_q[st_req_i.slot][req_entry] <= 1'b1;
-        received_q[req_index] <= '0;
-        next_prb_q[req_index] <= st_req_i.start_prb;
-      end
-      if (accept) begin
-        received_q[match_index] <= received + match_req_q.prb_count;
-        next_prb_q[match_index] <= PRB_W'(packet_end);
       end
       for (int s = 0; s < DL_SLOTS; s++) begin
         if (allocate[s]) begin
@@ -214,7 +233,7 @@ module mfh_sect_table
     if (!rst_ni) begin
       st_rsp_q <= '0;
     end else begin
-      st_rsp_q.valid   <= match_req_q.valid;
+      st_rsp_q.valid   <= match_req_q.valid && !match_req_q.ul;
       st_rsp_q.outcome <= match_outcome;
     end
   end

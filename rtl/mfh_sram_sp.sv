@@ -5,7 +5,7 @@ module mfh_sram_sp #(
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
-    input  logic             rst_ni,  // qualifies the checks only, the array has no reset
+    input  logic             rst_ni,   // qualifies the checks only, the array has no reset
     input  logic             en_i,
     input  logic             we_i,
     input  logic [   AW-1:0] addr_i,

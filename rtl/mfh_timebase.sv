@@ -15,6 +15,7 @@ module mfh_timebase
     output logic                         running_o,
     output logic        [    TIME_W-1:0] block_time_o,
     output mfh_sym_ev_t                  ev_dl_open_o,
+    output logic        [    TIME_W-1:0] ev_dl_open_start_o,
     output mfh_sym_ev_t                  ev_dl_close_o,
     output mfh_sym_ev_t                  ev_prefetch_o,
     output mfh_sym_ev_t                  ev_playout_o,
@@ -29,6 +30,8 @@ module mfh_timebase
   `include "mfh_assert.svh"
 
   localparam int unsigned DEPTH = 8;  // schedule ring entries
+  localparam int unsigned ALIGN_HOLD = 256;  // cycles without a known next window
+  localparam int unsigned HOLD_W = $clog2(ALIGN_HOLD + 1);
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
   // Trackers, in the order of the instants of one symbol
@@ -159,14 +162,17 @@ module mfh_timebase
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q       <= '0;
-      ring_symbol_q  <= '0;
-      ring_cfg_q     <= '0;
-      ring_instant_q <= '0;
+      wr_ptr_q <= '0;
     end else if (flush) begin
       wr_ptr_q <= '0;
     end else if (gen_wr) begin
-      wr_ptr_q                           <= wr_ptr_q + 1'b1;
+      wr_ptr_q <= wr_ptr_q + 1'b1;
+    end
+  end
+
+  // Entries are read only between a tracker's pointer and the write pointer
+  always_ff @(posedge clk_i) begin
+    if (gen_wr && !flush) begin
       ring_symbol_q[wr_ptr_q[PTR_W-1:0]] <= gen_symbol;
       ring_cfg_q[wr_ptr_q[PTR_W-1:0]]    <= gen_cfg;
       for (int t = 0; t < TRACKERS; t++) begin
@@ -237,26 +243,65 @@ module mfh_timebase
     end
   end
 
-  assign ev_dl_open_o   = ev_out[OPEN];
-  assign ev_dl_close_o  = ev_out[CLOSE];
-  assign ev_prefetch_o  = ev_out[PREFETCH];
-  assign ev_playout_o   = ev_out[PLAYOUT];
+  // Symbol start of the symbol whose window opens, for the UL contexts
+  logic [TIME_W-1:0] open_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fire[OPEN]) begin
+      open_start_q <= ring_instant_q[START][rd_ptr[OPEN][PTR_W-1:0]];
+    end
+  end
+
+  assign ev_dl_open_start_o = open_start_q;
+
+  assign ev_dl_open_o = ev_out[OPEN];
+  assign ev_dl_close_o = ev_out[CLOSE];
+  assign ev_prefetch_o = ev_out[PREFETCH];
+  assign ev_playout_o = ev_out[PLAYOUT];
   assign ev_sym_start_o = ev_out[START];
+
+  // ALIGNMENT HOLD
+  // The next window stays unknown for exactly ALIGN_HOLD cycles from the
+  // first running cycle or the step cycle, however soon the generator is
+  // done, so that the ingress calls every frame in them early.
+  logic [HOLD_W-1:0] align_left_d;
+  logic [HOLD_W-1:0] align_left_q;
+  logic              running_d;
+
+  always_comb begin
+    align_left_d = align_left_q - HOLD_W'(align_left_q != '0);
+    if (enable_seen || ev_abandon_q) begin
+      align_left_d = HOLD_W'(ALIGN_HOLD);
+    end
+  end
+
+  assign running_d = enable_seen | (running_q & ~stop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_left_q <= '0;
+    end else begin
+      align_left_q <= align_left_d;
+    end
+  end
 
   // NEXT WINDOW TO OPEN
   // The open tracker has already moved past a symbol whose event is being
-  // seen, so this register changes in the cycle of W(n) itself.
+  // seen, so this register changes in the cycle of W(n) itself. It is
+  // withdrawn in the abandon cycle, together with the contexts.
   logic [SYM_W-1:0] next_open_symbol_q;
   logic             next_open_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_open_symbol_q <= '0;
-      next_open_valid_q  <= 1'b0;
+      next_open_valid_q <= 1'b0;
     end else begin
-      next_open_valid_q  <= running_q & ~flush & (count[OPEN] != '0);
-      next_open_symbol_q <= ring_symbol_q[rd_ptr[OPEN][PTR_W-1:0]];
+      next_open_valid_q <= running_d & (align_left_d == '0) & (count[OPEN] != '0);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    next_open_symbol_q <= ring_symbol_q[rd_ptr[OPEN][PTR_W-1:0]];
   end
 
   assign next_open_symbol_o = next_open_symbol_q;
@@ -305,5 +350,9 @@ module mfh_timebase
   `MFH_ASSERT(a_next_open_moves_on_open, !next_open_moved || open_seen_q, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_ring_overflow, gen_wr && count[START] >= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_apply_stopped, cfg_apply_o && !running_q, clk_i, rst_ni)
+  `MFH_ASSERT(a_aligned_within_hold,
+              !(running_q && enable_i && align_left_q == HOLD_W'(1)) || count[OPEN] != '0, clk_i,
+              rst_ni)
+  `MFH_ASSERT_NEVER(a_open_during_hold, align_left_q != '0 && ev_out_valid[OPEN], clk_i, rst_ni)
 
 endmodule

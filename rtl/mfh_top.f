@@ -16,4 +16,11 @@ rtl/mfh_regs.sv
 rtl/mfh_sect_table.sv
 rtl/mfh_ingress.sv
 rtl/mfh_playout.sv
+rtl/mfh_ul_intake.sv
+rtl/mfh_ul_ctx.sv
+rtl/mfh_ul_sort.sv
+rtl/mfh_ul_edf.sv
+rtl/mfh_ul_sched.sv
+rtl/mfh_pacer.sv
+rtl/mfh_egress.sv
 rtl/mfh_top.sv

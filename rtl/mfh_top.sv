@@ -2,263 +2,272 @@
 module mfh_top
   import mfh_pkg::*;
 #(
-  parameter int unsigned MAX_PRB_P = MAX_PRB
+    parameter int unsigned MAX_PRB_P = MAX_PRB
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // PTP time
-  input  logic [TIME_W-1:0]   time_ns_i,
-  input  logic                time_step_i,
+    // PTP time
+    input logic [TIME_W-1:0] time_ns_i,
+    input logic              time_step_i,
 
-  // MAC receive (AXIS)
-  input  logic [BEAT_W-1:0]   s_axis_tdata_i,
-  input  logic [KEEP_W-1:0]   s_axis_tkeep_i,
-  input  logic                s_axis_tlast_i,
-  input  logic                s_axis_tvalid_i,
-  output logic                s_axis_tready_o,
+    // MAC receive (AXIS)
+    input  logic [BEAT_W-1:0] s_axis_tdata_i,
+    input  logic [KEEP_W-1:0] s_axis_tkeep_i,
+    input  logic              s_axis_tlast_i,
+    input  logic              s_axis_tvalid_i,
+    output logic              s_axis_tready_o,
 
-  // MAC transmit (AXIS)
-  output logic [BEAT_W-1:0]   m_axis_tdata_o,
-  output logic [KEEP_W-1:0]   m_axis_tkeep_o,
-  output logic                m_axis_tlast_o,
-  output logic                m_axis_tuser_o,
-  output logic                m_axis_tvalid_o,
-  input  logic                m_axis_tready_i,
+    // MAC transmit (AXIS)
+    output logic [BEAT_W-1:0] m_axis_tdata_o,
+    output logic [KEEP_W-1:0] m_axis_tkeep_o,
+    output logic              m_axis_tlast_o,
+    output logic              m_axis_tuser_o,
+    output logic              m_axis_tvalid_o,
+    input  logic              m_axis_tready_i,
 
-  // Precoder
-  output logic [BEAT_W-1:0]   pre_data_o,
-  output logic                pre_valid_o,
-  output logic                pre_first_o,
-  output logic                pre_last_o,
-  output logic                pre_abort_o,
-  output logic [SYM_W-1:0]    pre_symbol_o,
+    // Precoder
+    output logic [BEAT_W-1:0] pre_data_o,
+    output logic              pre_valid_o,
+    output logic              pre_first_o,
+    output logic              pre_last_o,
+    output logic              pre_abort_o,
+    output logic [ SYM_W-1:0] pre_symbol_o,
 
-  // Combiner
-  input  logic [BEAT_W-1:0]   comb_data_i,
-  input  logic                comb_valid_i,
-  input  logic                comb_first_i,
-  input  logic [SYM_W-1:0]    comb_symbol_i,
-  output logic                comb_ready_o,
+    // Combiner
+    input  logic [BEAT_W-1:0] comb_data_i,
+    input  logic              comb_valid_i,
+    input  logic              comb_first_i,
+    input  logic [ SYM_W-1:0] comb_symbol_i,
+    output logic              comb_ready_o,
 
-  // APB4
-  input  logic                psel_i,
-  input  logic                penable_i,
-  input  logic                pwrite_i,
-  input  logic [APB_AW-1:0]   paddr_i,
-  input  logic [APB_DW-1:0]   pwdata_i,
-  input  logic [APB_DW/8-1:0] pstrb_i,
-  input  logic [2:0]          pprot_i,
-  output logic [APB_DW-1:0]   prdata_o,
-  output logic                pready_o,
-  output logic                pslverr_o,
+    // APB4
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [  APB_AW-1:0] paddr_i,
+    input  logic [  APB_DW-1:0] pwdata_i,
+    input  logic [APB_DW/8-1:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [  APB_DW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
 
-  // Interrupt
-  output logic                irq_o
+    // Interrupt
+    output logic irq_o
 );
 
   // RESET
   logic rst_n;
 
   mfh_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // REGISTERS
-  logic             enable;
-  mfh_cfg_t         cfg_active;
-  mfh_cfg_derived_t cfg_derived;
-  logic             cfg_pending_valid;
-  mfh_cfg_t         cfg_pending;
-  mfh_cfg_derived_t cfg_pending_derived;
-  logic             cfg_apply;
-  logic [SLOT_NUM_W-1:0] cfg_apply_slot;
-  logic             tb_running;
-  logic             dl_ring_ready;
-  mfh_dl_cnt_ev_t   dl_cnt_ev;
+  logic                              enable;
+  mfh_cfg_t                          cfg_active;
+  mfh_cfg_derived_t                  cfg_derived;
+  logic                              cfg_pending_valid;
+  mfh_cfg_t                          cfg_pending;
+  mfh_cfg_derived_t                  cfg_pending_derived;
+  logic                              cfg_apply;
+  logic             [SLOT_NUM_W-1:0] cfg_apply_slot;
+  logic                              tb_running;
+  logic                              dl_ring_ready;
+  mfh_dl_cnt_ev_t                    dl_cnt_ev;
+  mfh_ul_cnt_ev_t                    ul_cnt_ev;
 
   mfh_regs u_regs (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_n),
-    .psel_i               (psel_i),
-    .penable_i            (penable_i),
-    .pwrite_i             (pwrite_i),
-    .paddr_i              (paddr_i),
-    .pwdata_i             (pwdata_i),
-    .pstrb_i              (pstrb_i),
-    .pprot_i              (pprot_i),
-    .prdata_o             (prdata_o),
-    .pready_o             (pready_o),
-    .pslverr_o            (pslverr_o),
-    .irq_o                (irq_o),
-    .enable_o             (enable),
-    .cfg_active_o         (cfg_active),
-    .cfg_derived_o        (cfg_derived),
-    .cfg_pending_valid_o  (cfg_pending_valid),
-    .cfg_pending_o        (cfg_pending),
-    .cfg_pending_derived_o(cfg_pending_derived),
-    .cfg_apply_i          (cfg_apply),
-    .cfg_apply_slot_i     (cfg_apply_slot),
-    .tb_running_i         (tb_running),
-    .ring_ready_i         (dl_ring_ready),
-    .dl_cnt_ev_i          (dl_cnt_ev)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .psel_i               (psel_i),
+      .penable_i            (penable_i),
+      .pwrite_i             (pwrite_i),
+      .paddr_i              (paddr_i),
+      .pwdata_i             (pwdata_i),
+      .pstrb_i              (pstrb_i),
+      .pprot_i              (pprot_i),
+      .prdata_o             (prdata_o),
+      .pready_o             (pready_o),
+      .pslverr_o            (pslverr_o),
+      .irq_o                (irq_o),
+      .enable_o             (enable),
+      .cfg_active_o         (cfg_active),
+      .cfg_derived_o        (cfg_derived),
+      .cfg_pending_valid_o  (cfg_pending_valid),
+      .cfg_pending_o        (cfg_pending),
+      .cfg_pending_derived_o(cfg_pending_derived),
+      .cfg_apply_i          (cfg_apply),
+      .cfg_apply_slot_i     (cfg_apply_slot),
+      .tb_running_i         (tb_running),
+      .ring_ready_i         (dl_ring_ready),
+      .dl_cnt_ev_i          (dl_cnt_ev),
+      .ul_cnt_ev_i          (ul_cnt_ev)
   );
 
   // TIMEBASE
-  mfh_sym_ev_t        ev_dl_open;
-  mfh_sym_ev_t        ev_dl_close;
-  mfh_sym_ev_t        ev_prefetch;
-  mfh_sym_ev_t        ev_playout;
-  mfh_sym_ev_t        ev_sym_start;
-  logic               ev_abandon;
-  logic               tb_step;
-  logic [2:0]         tb_abandoned;
-  logic [SYM_W-1:0]   next_open_symbol;
-  logic               next_open_valid;
-  logic [TIME_W-1:0]  block_time;
+  mfh_sym_ev_t              ev_dl_open;
+  logic        [TIME_W-1:0] ev_dl_open_start;
+  mfh_sym_ev_t              ev_dl_close;
+  mfh_sym_ev_t              ev_prefetch;
+  mfh_sym_ev_t              ev_playout;
+  mfh_sym_ev_t              ev_sym_start;
+  logic                     ev_abandon;
+  logic                     tb_step;
+  logic        [       2:0] tb_abandoned;
+  logic        [ SYM_W-1:0] next_open_symbol;
+  logic                     next_open_valid;
+  logic        [TIME_W-1:0] block_time;
 
   mfh_timebase u_timebase (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .time_ns_i           (time_ns_i),
-    .time_step_i         (time_step_i),
-    .enable_i            (enable),
-    .cfg_active_i        (cfg_active),
-    .cfg_pending_valid_i (cfg_pending_valid),
-    .cfg_pending_i       (cfg_pending),
-    .cfg_apply_o         (cfg_apply),
-    .cfg_apply_slot_o    (cfg_apply_slot),
-    .running_o           (tb_running),
-    .block_time_o        (block_time),
-    .ev_dl_open_o        (ev_dl_open),
-    .ev_dl_close_o       (ev_dl_close),
-    .ev_prefetch_o       (ev_prefetch),
-    .ev_playout_o        (ev_playout),
-    .ev_sym_start_o      (ev_sym_start),
-    .ev_abandon_o        (ev_abandon),
-    .step_o              (tb_step),
-    .abandoned_o         (tb_abandoned),
-    .next_open_symbol_o  (next_open_symbol),
-    .next_open_valid_o   (next_open_valid)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .time_ns_i          (time_ns_i),
+      .time_step_i        (time_step_i),
+      .enable_i           (enable),
+      .cfg_active_i       (cfg_active),
+      .cfg_pending_valid_i(cfg_pending_valid),
+      .cfg_pending_i      (cfg_pending),
+      .cfg_apply_o        (cfg_apply),
+      .cfg_apply_slot_o   (cfg_apply_slot),
+      .running_o          (tb_running),
+      .block_time_o       (block_time),
+      .ev_dl_open_o       (ev_dl_open),
+      .ev_dl_open_start_o (ev_dl_open_start),
+      .ev_dl_close_o      (ev_dl_close),
+      .ev_prefetch_o      (ev_prefetch),
+      .ev_playout_o       (ev_playout),
+      .ev_sym_start_o     (ev_sym_start),
+      .ev_abandon_o       (ev_abandon),
+      .step_o             (tb_step),
+      .abandoned_o        (tb_abandoned),
+      .next_open_symbol_o (next_open_symbol),
+      .next_open_valid_o  (next_open_valid)
   );
 
   // DOWNLINK CORNER-TURN BUFFER
-  logic                                  dl_alloc_ok;
-  logic [1:0]                            dl_alloc_slot;
-  logic                                  dl_advance;
-  logic [1:0]                            dl_advance_slot;
-  logic                                  dl_release;
-  logic [1:0]                            dl_release_slot;
-  mfh_slot_state_e [DL_SLOTS-1:0]        dl_slot_state;
-  logic [DL_SLOTS-1:0][SYM_W-1:0]        dl_slot_symbol;
-  logic [2:0]                            dl_ring_abandoned;
-  logic                                  dl_wr_valid;
-  logic [1:0]                            dl_wr_slot;
-  logic [LAYER_W-1:0]                    dl_wr_layer;
-  logic signed [KS_W-1:0]                dl_wr_k;
-  logic [LANES-1:0]                      dl_wr_lane_en;
-  logic [BEAT_W-1:0]                     dl_wr_data;
-  logic                                  dl_wr_discard;
-  logic                                  dl_rd_valid;
-  logic                                  dl_rd_ready;
-  logic [1:0]                            dl_rd_slot;
-  logic signed [KS_W-1:0]                dl_rd_k;
-  logic [BEAT_W-1:0]                     dl_rd_data;
-  logic                                  dl_rd_data_valid;
-  logic                                  dl_rd_data_ready;
-  logic                                  dl_rd_discard;
+  logic                                      dl_alloc_ok;
+  logic            [         1:0]            dl_alloc_slot;
+  logic                                      dl_advance;
+  logic            [         1:0]            dl_advance_slot;
+  logic                                      dl_release;
+  logic            [         1:0]            dl_release_slot;
+  mfh_slot_state_e [DL_SLOTS-1:0]            dl_slot_state;
+  logic            [DL_SLOTS-1:0][SYM_W-1:0] dl_slot_symbol;
+  logic            [         2:0]            dl_ring_abandoned;
+  logic                                      dl_wr_valid;
+  logic            [         1:0]            dl_wr_slot;
+  logic            [ LAYER_W-1:0]            dl_wr_layer;
+  logic signed     [    KS_W-1:0]            dl_wr_k;
+  logic            [   LANES-1:0]            dl_wr_lane_en;
+  logic            [  BEAT_W-1:0]            dl_wr_data;
+  logic                                      dl_wr_discard;
+  logic                                      dl_rd_valid;
+  logic                                      dl_rd_ready;
+  logic            [         1:0]            dl_rd_slot;
+  logic signed     [    KS_W-1:0]            dl_rd_k;
+  logic            [  BEAT_W-1:0]            dl_rd_data;
+  logic                                      dl_rd_data_valid;
+  logic                                      dl_rd_data_ready;
+  logic                                      dl_rd_discard;
 
   mfh_ctb #(
-    .SLOTS     (DL_SLOTS),
-    .WRITE_ROWS(1'b1),
-    .MAX_PRB_P (MAX_PRB_P)
+      .SLOTS     (DL_SLOTS),
+      .WRITE_ROWS(1'b1),
+      .MAX_PRB_P (MAX_PRB_P)
   ) u_dl_ctb (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .alloc_i          (ev_dl_open.valid),
-    .alloc_symbol_i   (ev_dl_open.symbol),
-    .alloc_ok_o       (dl_alloc_ok),
-    .alloc_slot_o     (dl_alloc_slot),
-    .advance_i        (dl_advance),
-    .advance_slot_i   (dl_advance_slot),
-    .release_i        (dl_release),
-    .release_slot_i   (dl_release_slot),
-    .abandon_i        (ev_abandon),
-    .slot_state_o     (dl_slot_state),
-    .slot_symbol_o    (dl_slot_symbol),
-    .abandoned_o      (dl_ring_abandoned),
-    .ready_o          (dl_ring_ready),
-    .wr_valid_i       (dl_wr_valid),
-    .wr_slot_i        (dl_wr_slot),
-    .wr_layer_i       (dl_wr_layer),
-    .wr_k_i           (dl_wr_k),
-    .wr_lane_en_i     (dl_wr_lane_en),
-    .wr_data_i        (dl_wr_data),
-    .wr_discard_o     (dl_wr_discard),
-    .rd_valid_i       (dl_rd_valid),
-    .rd_ready_o       (dl_rd_ready),
-    .rd_slot_i        (dl_rd_slot),
-    .rd_layer_i       ('0),
-    .rd_k_i           (dl_rd_k),
-    .rd_data_o        (dl_rd_data),
-    .rd_data_valid_o  (dl_rd_data_valid),
-    .rd_data_ready_i  (dl_rd_data_ready),
-    .rd_discard_o     (dl_rd_discard)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .alloc_i        (ev_dl_open.valid),
+      .alloc_symbol_i (ev_dl_open.symbol),
+      .alloc_ok_o     (dl_alloc_ok),
+      .alloc_slot_o   (dl_alloc_slot),
+      .advance_i      (dl_advance),
+      .advance_slot_i (dl_advance_slot),
+      .release_i      (dl_release),
+      .release_slot_i (dl_release_slot),
+      .abandon_i      (ev_abandon),
+      .slot_state_o   (dl_slot_state),
+      .slot_symbol_o  (dl_slot_symbol),
+      .abandoned_o    (dl_ring_abandoned),
+      .ready_o        (dl_ring_ready),
+      .wr_valid_i     (dl_wr_valid),
+      .wr_slot_i      (dl_wr_slot),
+      .wr_layer_i     (dl_wr_layer),
+      .wr_k_i         (dl_wr_k),
+      .wr_lane_en_i   (dl_wr_lane_en),
+      .wr_data_i      (dl_wr_data),
+      .wr_discard_o   (dl_wr_discard),
+      .rd_valid_i     (dl_rd_valid),
+      .rd_ready_o     (dl_rd_ready),
+      .rd_slot_i      (dl_rd_slot),
+      .rd_layer_i     ('0),
+      .rd_k_i         (dl_rd_k),
+      .rd_data_o      (dl_rd_data),
+      .rd_data_valid_o(dl_rd_data_valid),
+      .rd_data_ready_i(dl_rd_data_ready),
+      .rd_discard_o   (dl_rd_discard)
   );
 
   // SECTION TABLE
   mfh_dl_ctx_t [DL_SLOTS-1:0] dl_ctx;
   mfh_st_req_t                st_req;
   mfh_st_rsp_t                st_rsp;
+  mfh_st_rsp_t                dl_st_rsp;
+  mfh_st_rsp_t                ul_st_rsp;
   logic                       play_start;
-  logic [1:0]                 play_start_slot;
-  logic [6:0]                 dl_missing;
+  logic        [         1:0] play_start_slot;
+  logic        [         6:0] dl_missing;
 
   mfh_sect_table u_sect_table (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .ev_dl_open_i     (ev_dl_open),
-    .dl_open_ok_i     (dl_alloc_ok),
-    .dl_open_slot_i   (dl_alloc_slot),
-    .ev_dl_close_i    (ev_dl_close),
-    .play_start_i     (play_start),
-    .play_start_slot_i(play_start_slot),
-    .slot_state_i     (dl_slot_state),
-    .dl_ctx_o         (dl_ctx),
-    .st_req_i         (st_req),
-    .st_rsp_o         (st_rsp),
-    .missing_o        (dl_missing)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .ev_dl_open_i     (ev_dl_open),
+      .dl_open_ok_i     (dl_alloc_ok),
+      .dl_open_slot_i   (dl_alloc_slot),
+      .ev_dl_close_i    (ev_dl_close),
+      .play_start_i     (play_start),
+      .play_start_slot_i(play_start_slot),
+      .slot_state_i     (dl_slot_state),
+      .dl_ctx_o         (dl_ctx),
+      .st_req_i         (st_req),
+      .st_rsp_o         (dl_st_rsp),
+      .missing_o        (dl_missing)
   );
+
+  // DL and UL requests are answered by their own tables, one per cycle
+  assign st_rsp = dl_st_rsp.valid ? dl_st_rsp : ul_st_rsp;
 
   // INGRESS
   mfh_dl_cnt_ev_t ingress_cnt_ev;
 
   mfh_ingress u_ingress (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .s_axis_tdata_i    (s_axis_tdata_i),
-    .s_axis_tkeep_i    (s_axis_tkeep_i),
-    .s_axis_tlast_i    (s_axis_tlast_i),
-    .s_axis_tvalid_i   (s_axis_tvalid_i),
-    .s_axis_tready_o   (s_axis_tready_o),
-    .cfg_active_i      (cfg_active),
-    .cfg_derived_i     (cfg_derived),
-    .running_i         (tb_running),
-    .next_open_symbol_i(next_open_symbol),
-    .next_open_valid_i (next_open_valid),
-    .dl_ctx_i          (dl_ctx),
-    .st_req_o          (st_req),
-    .st_rsp_i          (st_rsp),
-    .wr_valid_o        (dl_wr_valid),
-    .wr_slot_o         (dl_wr_slot),
-    .wr_layer_o        (dl_wr_layer),
-    .wr_k_o            (dl_wr_k),
-    .wr_lane_en_o      (dl_wr_lane_en),
-    .wr_data_o         (dl_wr_data),
-    .wr_discard_i      (dl_wr_discard),
-    .cnt_ev_o          (ingress_cnt_ev)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .s_axis_tdata_i    (s_axis_tdata_i),
+      .s_axis_tkeep_i    (s_axis_tkeep_i),
+      .s_axis_tlast_i    (s_axis_tlast_i),
+      .s_axis_tvalid_i   (s_axis_tvalid_i),
+      .s_axis_tready_o   (s_axis_tready_o),
+      .cfg_active_i      (cfg_active),
+      .cfg_derived_i     (cfg_derived),
+      .running_i         (tb_running),
+      .next_open_symbol_i(next_open_symbol),
+      .next_open_valid_i (next_open_valid),
+      .dl_ctx_i          (dl_ctx),
+      .st_req_o          (st_req),
+      .st_rsp_i          (st_rsp),
+      .wr_valid_o        (dl_wr_valid),
+      .wr_slot_o         (dl_wr_slot),
+      .wr_layer_o        (dl_wr_layer),
+      .wr_k_o            (dl_wr_k),
+      .wr_lane_en_o      (dl_wr_lane_en),
+      .wr_data_o         (dl_wr_data),
+      .wr_discard_i      (dl_wr_discard),
+      .cnt_ev_o          (ingress_cnt_ev)
   );
 
   // PLAY-OUT
@@ -266,35 +275,35 @@ module mfh_top
   logic       playout_played;
 
   mfh_playout u_playout (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .ev_prefetch_i    (ev_prefetch),
-    .ev_playout_i     (ev_playout),
-    .ev_abandon_i     (ev_abandon),
-    .slot_state_i     (dl_slot_state),
-    .slot_symbol_i    (dl_slot_symbol),
-    .advance_o        (dl_advance),
-    .advance_slot_o   (dl_advance_slot),
-    .release_o        (dl_release),
-    .release_slot_o   (dl_release_slot),
-    .play_start_o     (play_start),
-    .play_start_slot_o(play_start_slot),
-    .rd_valid_o       (dl_rd_valid),
-    .rd_ready_i       (dl_rd_ready),
-    .rd_slot_o        (dl_rd_slot),
-    .rd_k_o           (dl_rd_k),
-    .rd_data_i        (dl_rd_data),
-    .rd_data_valid_i  (dl_rd_data_valid),
-    .rd_data_ready_o  (dl_rd_data_ready),
-    .rd_discard_i     (dl_rd_discard),
-    .pre_data_o       (pre_data_o),
-    .pre_valid_o      (pre_valid_o),
-    .pre_first_o      (pre_first_o),
-    .pre_last_o       (pre_last_o),
-    .pre_abort_o      (pre_abort_o),
-    .pre_symbol_o     (pre_symbol_o),
-    .abandoned_o      (playout_abandoned),
-    .played_o         (playout_played)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .ev_prefetch_i    (ev_prefetch),
+      .ev_playout_i     (ev_playout),
+      .ev_abandon_i     (ev_abandon),
+      .slot_state_i     (dl_slot_state),
+      .slot_symbol_i    (dl_slot_symbol),
+      .advance_o        (dl_advance),
+      .advance_slot_o   (dl_advance_slot),
+      .release_o        (dl_release),
+      .release_slot_o   (dl_release_slot),
+      .play_start_o     (play_start),
+      .play_start_slot_o(play_start_slot),
+      .rd_valid_o       (dl_rd_valid),
+      .rd_ready_i       (dl_rd_ready),
+      .rd_slot_o        (dl_rd_slot),
+      .rd_k_o           (dl_rd_k),
+      .rd_data_i        (dl_rd_data),
+      .rd_data_valid_i  (dl_rd_data_valid),
+      .rd_data_ready_o  (dl_rd_data_ready),
+      .rd_discard_i     (dl_rd_discard),
+      .pre_data_o       (pre_data_o),
+      .pre_valid_o      (pre_valid_o),
+      .pre_first_o      (pre_first_o),
+      .pre_last_o       (pre_last_o),
+      .pre_abort_o      (pre_abort_o),
+      .pre_symbol_o     (pre_symbol_o),
+      .abandoned_o      (playout_abandoned),
+      .played_o         (playout_played)
   );
 
   // DOWNLINK COUNTER EVENTS
@@ -310,73 +319,235 @@ module mfh_top
     dl_cnt_ev.time_step  = tb_step;
   end
 
-  // UPLINK CORNER-TURN BUFFER
-  // The uplink scheduler, pacer and egress framer are not built yet, so the
-  // buffer's control and read ports are held idle and the combiner and MAC
-  // transmit ports stay inactive.
-  mfh_slot_state_e [UL_SLOTS-1:0]  ul_slot_state;
-  logic [UL_SLOTS-1:0][SYM_W-1:0]  ul_slot_symbol;
-  logic                            ul_alloc_ok;
-  logic [1:0]                      ul_alloc_slot;
-  logic [2:0]                      ul_ring_abandoned;
-  logic                            ul_ring_ready;
-  logic                            ul_wr_discard;
-  logic                            ul_rd_ready;
-  logic [BEAT_W-1:0]               ul_rd_data;
-  logic                            ul_rd_data_valid;
-  logic                            ul_rd_discard;
+  // UPLINK CONTEXTS AND COMBINER INTAKE
+  mfh_slot_state_e [   UL_SLOTS-1:0]                 ul_slot_state;
+  logic            [   UL_SLOTS-1:0][     SYM_W-1:0] ul_slot_symbol;
+  logic                                              ul_alloc;
+  logic            [      SYM_W-1:0]                 ul_alloc_symbol;
+  logic                                              ul_alloc_ok;
+  logic            [            1:0]                 ul_alloc_slot;
+  logic                                              ul_advance;
+  logic            [            1:0]                 ul_advance_slot;
+  logic                                              ul_release;
+  logic            [            1:0]                 ul_release_slot;
+  logic                                              ul_abandon;
+  logic            [            2:0]                 ul_ring_abandoned;
+  logic                                              ul_ring_ready;
+  logic                                              ul_wr_valid;
+  logic            [            1:0]                 ul_wr_slot;
+  logic signed     [       KS_W-1:0]                 ul_wr_k;
+  logic            [      LANES-1:0]                 ul_wr_lane_en;
+  logic            [     BEAT_W-1:0]                 ul_wr_data;
+  logic                                              ul_wr_discard;
+  mfh_ul_ctx_t     [UL_CONTEXTS-1:0]                 ul_ctx;
+  logic            [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] ul_pending;
+  logic                                              desc_rd_valid;
+  logic            [   UL_CTX_W-1:0]                 desc_rd_ctx;
+  logic            [ UL_ENTRY_W-1:0]                 desc_rd_entry;
+  logic                                              desc_rd_ready;
+  mfh_ul_desc_t                                      desc_rd_data;
+  logic                                              sect_done;
+  logic            [   UL_CTX_W-1:0]                 sect_done_ctx;
+  logic            [ UL_ENTRY_W-1:0]                 sect_done_entry;
+  logic            [UL_CONTEXTS-1:0]                 sched_busy;
+  logic            [UL_CONTEXTS-1:0]                 egress_busy;
+  logic                                              ctx_incomplete;
+  logic            [            6:0]                 ctx_late;
+  logic            [            6:0]                 ctx_overrun;
 
-  mfh_ctb #(
-    .SLOTS     (UL_SLOTS),
-    .WRITE_ROWS(1'b0),
-    .MAX_PRB_P (MAX_PRB_P)
-  ) u_ul_ctb (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .alloc_i          (1'b0),
-    .alloc_symbol_i   ('0),
-    .alloc_ok_o       (ul_alloc_ok),
-    .alloc_slot_o     (ul_alloc_slot),
-    .advance_i        (1'b0),
-    .advance_slot_i   ('0),
-    .release_i        (1'b0),
-    .release_slot_i   ('0),
-    .abandon_i        (1'b0),
-    .slot_state_o     (ul_slot_state),
-    .slot_symbol_o    (ul_slot_symbol),
-    .abandoned_o      (ul_ring_abandoned),
-    .ready_o          (ul_ring_ready),
-    .wr_valid_i       (1'b0),
-    .wr_slot_i        ('0),
-    .wr_layer_i       ('0),
-    .wr_k_i           ('0),
-    .wr_lane_en_i     ('0),
-    .wr_data_i        (comb_data_i),
-    .wr_discard_o     (ul_wr_discard),
-    .rd_valid_i       (1'b0),
-    .rd_ready_o       (ul_rd_ready),
-    .rd_slot_i        ('0),
-    .rd_layer_i       ('0),
-    .rd_k_i           ('0),
-    .rd_data_o        (ul_rd_data),
-    .rd_data_valid_o  (ul_rd_data_valid),
-    .rd_data_ready_i  (1'b1),
-    .rd_discard_o     (ul_rd_discard)
+  mfh_ul_ctx u_ul_ctx (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .ev_dl_open_i       (ev_dl_open),
+      .dl_open_ok_i       (dl_alloc_ok),
+      .ev_dl_open_start_i (ev_dl_open_start),
+      .ev_abandon_i       (ev_abandon),
+      .block_time_i       (block_time),
+      .cfg_active_i       (cfg_active),
+      .st_req_i           (st_req),
+      .st_rsp_o           (ul_st_rsp),
+      .comb_data_i        (comb_data_i),
+      .comb_valid_i       (comb_valid_i),
+      .comb_first_i       (comb_first_i),
+      .comb_symbol_i      (comb_symbol_i),
+      .comb_ready_o       (comb_ready_o),
+      .ring_alloc_o       (ul_alloc),
+      .ring_alloc_symbol_o(ul_alloc_symbol),
+      .ring_alloc_ok_i    (ul_alloc_ok),
+      .ring_alloc_slot_i  (ul_alloc_slot),
+      .ring_advance_o     (ul_advance),
+      .ring_advance_slot_o(ul_advance_slot),
+      .ring_release_o     (ul_release),
+      .ring_release_slot_o(ul_release_slot),
+      .ring_abandon_o     (ul_abandon),
+      .slot_state_i       (ul_slot_state),
+      .slot_symbol_i      (ul_slot_symbol),
+      .wr_valid_o         (ul_wr_valid),
+      .wr_slot_o          (ul_wr_slot),
+      .wr_k_o             (ul_wr_k),
+      .wr_lane_en_o       (ul_wr_lane_en),
+      .wr_data_o          (ul_wr_data),
+      .wr_discard_i       (ul_wr_discard),
+      .ctx_o              (ul_ctx),
+      .pending_o          (ul_pending),
+      .desc_rd_valid_i    (desc_rd_valid),
+      .desc_rd_ctx_i      (desc_rd_ctx),
+      .desc_rd_entry_i    (desc_rd_entry),
+      .desc_rd_ready_o    (desc_rd_ready),
+      .desc_rd_data_o     (desc_rd_data),
+      .sect_done_i        (sect_done),
+      .sect_done_ctx_i    (sect_done_ctx),
+      .sect_done_entry_i  (sect_done_entry),
+      .busy_i             (sched_busy | egress_busy),
+      .incomplete_o       (ctx_incomplete),
+      .late_o             (ctx_late),
+      .overrun_o          (ctx_overrun)
   );
 
-  assign comb_ready_o    = 1'b0;
-  assign m_axis_tdata_o  = '0;
-  assign m_axis_tkeep_o  = '0;
-  assign m_axis_tlast_o  = 1'b0;
-  assign m_axis_tuser_o  = 1'b0;
-  assign m_axis_tvalid_o = 1'b0;
+  // UPLINK CORNER-TURN BUFFER
+  logic                      ul_rd_valid;
+  logic                      ul_rd_ready;
+  logic        [        1:0] ul_rd_slot;
+  logic        [LAYER_W-1:0] ul_rd_layer;
+  logic signed [   KS_W-1:0] ul_rd_k;
+  logic        [ BEAT_W-1:0] ul_rd_data;
+  logic                      ul_rd_data_valid;
+  logic                      ul_rd_data_ready;
+  logic                      ul_rd_discard;
 
-  // Inputs of the uplink path that no built unit reads yet
-  logic unused_ul;
-  assign unused_ul = ^{comb_valid_i, comb_first_i, comb_symbol_i, m_axis_tready_i,
-                       ul_slot_state, ul_slot_symbol, ul_alloc_ok, ul_alloc_slot,
-                       ul_ring_abandoned, ul_ring_ready, ul_wr_discard, ul_rd_ready,
-                       ul_rd_data, ul_rd_data_valid, ul_rd_discard, ev_sym_start,
-                       ev_playout.cfg, block_time, cfg_pending_derived};
+  mfh_ctb #(
+      .SLOTS     (UL_SLOTS),
+      .WRITE_ROWS(1'b0),
+      .MAX_PRB_P (MAX_PRB_P)
+  ) u_ul_ctb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .alloc_i        (ul_alloc),
+      .alloc_symbol_i (ul_alloc_symbol),
+      .alloc_ok_o     (ul_alloc_ok),
+      .alloc_slot_o   (ul_alloc_slot),
+      .advance_i      (ul_advance),
+      .advance_slot_i (ul_advance_slot),
+      .release_i      (ul_release),
+      .release_slot_i (ul_release_slot),
+      .abandon_i      (ul_abandon),
+      .slot_state_o   (ul_slot_state),
+      .slot_symbol_o  (ul_slot_symbol),
+      .abandoned_o    (ul_ring_abandoned),
+      .ready_o        (ul_ring_ready),
+      .wr_valid_i     (ul_wr_valid),
+      .wr_slot_i      (ul_wr_slot),
+      .wr_layer_i     ('0),
+      .wr_k_i         (ul_wr_k),
+      .wr_lane_en_i   (ul_wr_lane_en),
+      .wr_data_i      (ul_wr_data),
+      .wr_discard_o   (ul_wr_discard),
+      .rd_valid_i     (ul_rd_valid),
+      .rd_ready_o     (ul_rd_ready),
+      .rd_slot_i      (ul_rd_slot),
+      .rd_layer_i     (ul_rd_layer),
+      .rd_k_i         (ul_rd_k),
+      .rd_data_o      (ul_rd_data),
+      .rd_data_valid_o(ul_rd_data_valid),
+      .rd_data_ready_i(ul_rd_data_ready),
+      .rd_discard_o   (ul_rd_discard)
+  );
+
+  // UPLINK SCHEDULER AND PACER
+  logic        [FRAME_BYTES_W-1:0] pace_bytes;
+  logic                            pace_ok;
+  logic                            pace_take;
+  logic                            pkt_valid;
+  logic                            pkt_ready;
+  mfh_ul_pkt_t                     pkt;
+  logic                            sched_late;
+
+  mfh_ul_sched u_ul_sched (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_active_i     (cfg_active),
+      .cfg_derived_i    (cfg_derived),
+      .block_time_i     (block_time),
+      .ctx_i            (ul_ctx),
+      .pending_i        (ul_pending),
+      .desc_rd_valid_o  (desc_rd_valid),
+      .desc_rd_ctx_o    (desc_rd_ctx),
+      .desc_rd_entry_o  (desc_rd_entry),
+      .desc_rd_ready_i  (desc_rd_ready),
+      .desc_rd_data_i   (desc_rd_data),
+      .sect_done_o      (sect_done),
+      .sect_done_ctx_o  (sect_done_ctx),
+      .sect_done_entry_o(sect_done_entry),
+      .busy_o           (sched_busy),
+      .pace_bytes_o     (pace_bytes),
+      .pace_ok_i        (pace_ok),
+      .pace_take_o      (pace_take),
+      .pkt_valid_o      (pkt_valid),
+      .pkt_ready_i      (pkt_ready),
+      .pkt_o            (pkt),
+      .late_o           (sched_late)
+  );
+
+  mfh_pacer u_pacer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .rate_i        (cfg_active.pacer_rate),
+      .overhead_i    (cfg_active.pacer_overhead),
+      .max_pkt_prbs_i(cfg_derived.max_pkt_prbs),
+      .frame_bytes_i (pace_bytes),
+      .ok_o          (pace_ok),
+      .take_i        (pace_take)
+  );
+
+  // EGRESS
+  logic                     egress_packet;
+  logic [FRAME_BYTES_W-1:0] egress_bytes;
+  logic                     egress_killed;
+
+  mfh_egress u_egress (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_active_i   (cfg_active),
+      .pkt_valid_i    (pkt_valid),
+      .pkt_ready_o    (pkt_ready),
+      .pkt_i          (pkt),
+      .ctx_i          (ul_ctx),
+      .busy_o         (egress_busy),
+      .rd_valid_o     (ul_rd_valid),
+      .rd_ready_i     (ul_rd_ready),
+      .rd_slot_o      (ul_rd_slot),
+      .rd_layer_o     (ul_rd_layer),
+      .rd_k_o         (ul_rd_k),
+      .rd_data_i      (ul_rd_data),
+      .rd_data_valid_i(ul_rd_data_valid),
+      .rd_data_ready_o(ul_rd_data_ready),
+      .rd_discard_i   (ul_rd_discard),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tkeep_o (m_axis_tkeep_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tuser_o (m_axis_tuser_o),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .packet_o       (egress_packet),
+      .bytes_o        (egress_bytes),
+      .killed_o       (egress_killed)
+  );
+
+  // UPLINK COUNTER EVENTS
+  always_comb begin
+    ul_cnt_ev               = '0;
+    ul_cnt_ev.ul_incomplete = ctx_incomplete;
+    ul_cnt_ev.ul_late       = ctx_late + 7'(sched_late);
+    ul_cnt_ev.ul_overrun    = ctx_overrun;
+    ul_cnt_ev.ul_packet     = egress_packet;
+    ul_cnt_ev.ul_bytes      = egress_bytes;
+    ul_cnt_ev.ul_killed     = egress_killed;
+  end
+
+  // Ring outputs that no unit reads. The UL ring never clears, so its ready
+  // and abandon count carry nothing.
+  logic unused_ring;
+  assign unused_ring = ^{ul_ring_abandoned, ul_ring_ready, ev_sym_start, ev_playout.cfg,
+                         cfg_pending_derived};
 
 endmodule

@@ -27,6 +27,9 @@
 #define MFH_IRQ_APPLIED            (1u << 0)
 #define MFH_IRQ_REFUSED            (1u << 1)
 #define MFH_IRQ_TIME_STEP          (1u << 2)
+#define MFH_IRQ_UL_LATE            (1u << 3)
+#define MFH_IRQ_UL_OVERRUN         (1u << 4)
+#define MFH_IRQ_UL_INCOMPLETE      (1u << 5)
 
 /* Configuration set, written to the shadow copy */
 #define MFH_SHADOW_BASE            0x100u
@@ -112,7 +115,9 @@ enum mfh_counter {
   MFH_CNT_UL_LATE       = 16,
   MFH_CNT_UL_OVERRUN    = 17,
   MFH_CNT_UL_PACKETS    = 18,
-  MFH_COUNTERS          = 19
+  MFH_CNT_UL_BYTES      = 19,
+  MFH_CNT_UL_KILLED     = 20,
+  MFH_COUNTERS          = 21
 };
 
 /* CHECK_CODE: the first rule that refused the last refused set */

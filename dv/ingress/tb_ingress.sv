@@ -27,6 +27,8 @@ module tb_ingress;
   mfh_dl_ctx_t      [DL_SLOTS-1:0] dl_ctx;
   mfh_st_req_t                     st_req;
   mfh_st_rsp_t                     st_rsp;
+  mfh_st_rsp_t                     dl_rsp;
+  mfh_st_rsp_t                     ul_rsp;
   logic                            wr_valid;
   logic             [         1:0] wr_slot;
   logic             [ LAYER_W-1:0] wr_layer;
@@ -82,9 +84,25 @@ module tb_ingress;
       .slot_state_i     (slot_state),
       .dl_ctx_o         (dl_ctx),
       .st_req_i         (st_req),
-      .st_rsp_o         (st_rsp),
+      .st_rsp_o         (dl_rsp),
       .missing_o        (missing)
   );
+
+  // UL descriptors are answered by the UL contexts of the top level. This
+  // bench stores every one that reaches them, two cycles after the request.
+  logic [1:0] ul_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_req_q <= '0;
+    end else begin
+      ul_req_q <= {ul_req_q[0], st_req.valid && st_req.ul};
+    end
+  end
+
+  assign ul_rsp.valid   = ul_req_q[1];
+  assign ul_rsp.outcome = RX_ACCEPT_C;
+  assign st_rsp         = dl_rsp.valid ? dl_rsp : ul_rsp;
 
   // FRAMES
   class wire_frame;
@@ -100,6 +118,7 @@ module tb_ingress;
     bit last;
     logic [BEAT_W-1:0] data;
     logic [KEEP_W-1:0] keep;
+    int frame;
   } drive_beat_t;
 
   // An outcome is queued in frame order, and filled in at the table lookup
@@ -116,7 +135,8 @@ module tb_ingress;
     int k;
     logic [LANES-1:0] lanes;
     logic [BEAT_W-1:0] data;
-    bit optional;  // its slot left RECEIVING, so it may be cut or discarded
+    int m;
+    bit optional;  // checked after its slot left RECEIVING, so it must not come
   } exp_write_t;
 
   typedef struct {
@@ -129,6 +149,22 @@ module tb_ingress;
   exp_outcome   exp_outcome_q[$];
   exp_write_t   exp_write_q[$];
   exp_missing_t exp_missing_q[$];
+
+  // Accepted packets and the cycles their beats were taken, for the underrun
+  // rule. A beat is checked against its slot 5 cycles after it is taken and
+  // reaches the banks 8 cycles after.
+  class pkt_track;
+    int frame;
+    int slot;
+    int beats;
+    bit has_res[];  // the beat's position holds REs of the packet's range
+    bit would_write[];
+    bit counted;
+  endclass
+
+  pkt_track pkt_q[$];
+  int       taken_cyc[int][$];
+  int       exp_underrun_cyc[$];
 
   // MODEL STATE
   typedef struct {
@@ -190,7 +226,10 @@ module tb_ingress;
   int    checks;
   int    exp_underrun;
   int    seen_underrun;
-  bit    discard_pipe    [16];
+  // The buffer model: a write reaches the banks CTB_WR_LAT cycles after the
+  // ingress sends it and is discarded when its slot is not RECEIVING then
+  bit    bank_pipe_valid [16];
+  int    bank_pipe_slot  [16];
   int    outcome_seen    [ 9];
   int    seed;
   bit    release_pending;
@@ -231,8 +270,8 @@ module tb_ingress;
     return data;
   endfunction
 
-  // The table answers from its state at the lookup, 3 cycles after the first
-  // beat for a descriptor and 4 for a U-plane packet.
+  // The table answers from its state at the lookup, 4 cycles after the first
+  // beat. A context that dies at or before it refuses the frame.
   class table_lookup;
     wire_frame f;
     exp_outcome eo;
@@ -312,7 +351,7 @@ module tb_ingress;
       table_lookup l = new;
       l.f = f;
       l.eo = eo;
-      l.due = cyc + (uplane ? 4 : 3);
+      l.due = cyc + 4;
       l.slot = slot;
       l.msg = msg;
       l.stream = stream;
@@ -360,6 +399,22 @@ module tb_ingress;
       // Row writes of an accepted packet. With a wrong length the last beat
       // is not written and the outcome becomes malformed.
       if (outcome == RX_ACCEPT_U) begin
+        pkt_track pt = new;
+        pt.frame = l.f.id;
+        pt.slot = l.slot;
+        pt.beats = beats;
+        pt.has_res = new[beats];
+        pt.would_write = new[beats];
+        pt.counted = 1'b0;
+        for (int m = 0; m < beats; m++) begin
+          pt.has_res[m] = 1'b0;
+          for (int i = 0; i < LANES; i++) begin
+            int j = 16 * m - 8 + i;
+            if ((j >= 0) && (j < 12 * l.count)) pt.has_res[m] = 1'b1;
+          end
+          pt.would_write[m] = pt.has_res[m] && !((m == beats - 1) && !length_ok);
+        end
+        pkt_q.push_back(pt);
         for (int m = 0; m < beats; m++) begin
           exp_write_t w;
           logic [LANES-1:0] lanes = '0;
@@ -374,6 +429,7 @@ module tb_ingress;
             w.k        = 12 * l.start - 8 + 16 * m;
             w.lanes    = lanes;
             w.data     = beat_data(l.f, m);
+            w.m        = m;
             w.optional = 1'b0;
             exp_write_q.push_back(w);
           end
@@ -384,9 +440,58 @@ module tb_ingress;
     end
   endfunction
 
-  // Beats of packets whose slot has just left RECEIVING may be cut
+  // Beats of packets whose slot has just left RECEIVING may be cut. Each
+  // accepted packet that loses a beat is counted once: in this cycle when a
+  // beat it would write is checked now or later, otherwise when its first
+  // lost beat reaches the banks.
   function automatic void mark_cut(int slot);
-    foreach (exp_write_q[i]) if (exp_write_q[i].slot == slot) exp_write_q[i].optional = 1'b1;
+    int c = cyc;
+    foreach (exp_write_q[i]) begin
+      exp_write_t w = exp_write_q[i];
+      bit taken = taken_cyc.exists(w.frame) && (taken_cyc[w.frame].size() > w.m);
+      if ((w.slot == slot) && (!taken || (taken_cyc[w.frame][w.m] + 5 >= c))) begin
+        exp_write_q[i].optional = 1'b1;
+      end
+    end
+    foreach (pkt_q[p]) begin
+      pkt_track pt = pkt_q[p];
+      bit lost = 1'b0;
+      bit now = 1'b0;
+      int first_lost = -1;
+      if ((pt.slot != slot) || pt.counted) continue;
+      for (int m = 0; m < pt.beats; m++) begin
+        bit taken = taken_cyc.exists(pt.frame) && (taken_cyc[pt.frame].size() > m);
+        int t = taken ? taken_cyc[pt.frame][m] : c;
+        if (!taken || (t > c - 5)) begin
+          if (pt.has_res[m]) begin
+            lost = 1'b1;
+            now  = 1'b1;
+          end
+        end else if (t == c - 5) begin
+          if (pt.would_write[m]) begin
+            lost = 1'b1;
+            now  = 1'b1;
+          end
+        end else if (pt.would_write[m] && (t + 8 >= c)) begin
+          lost = 1'b1;
+          if (first_lost < 0) first_lost = t;
+        end
+      end
+      if (lost) begin
+        pt.counted = 1'b1;
+        exp_underrun_cyc.push_back(now ? c : first_lost + 8);
+      end
+    end
+
+    // Packets wholly in the banks can no longer be cut
+    for (int p = pkt_q.size() - 1; p >= 0; p--) begin
+      int f = pkt_q[p].frame;
+      if (pkt_q[p].counted || (taken_cyc.exists(f) && (taken_cyc[f].size() == pkt_q[p].beats)
+          && (taken_cyc[f][pkt_q[p].beats-1] + 8 < c))) begin
+        taken_cyc.delete(f);
+        pkt_q.delete(p);
+      end
+    end
   endfunction
 
   function automatic int model_missing(int slot);
@@ -435,28 +540,18 @@ module tb_ingress;
           mark_cut(p.slot);
         end
         PEND_SLOT: begin
-          if ((slot_state[p.slot] == SLOT_RECEIVING) && (p.state != SLOT_RECEIVING))
+          // The context dies in the cycle its slot leaves RECEIVING
+          if ((slot_state[p.slot] == SLOT_RECEIVING) && (p.state != SLOT_RECEIVING)) begin
+            m_ctx[p.slot].valid = 1'b0;
+            m_ctx[p.slot].open  = 1'b0;
             mark_cut(p.slot);
+          end
           slot_state[p.slot] = p.state;
         end
         default: ;
       endcase
     end
     pend_q.delete();
-  endfunction
-
-  // The table frees a context in the cycle after its slot stops receiving.
-  // Called before this cycle's events, so slot_state still holds last cycle's.
-  mfh_slot_state_e slot_state_prev[DL_SLOTS];
-
-  function automatic void follow_slot_states();
-    for (int s = 0; s < DL_SLOTS; s++) begin
-      if ((slot_state_prev[s] == SLOT_RECEIVING) && (slot_state[s] != SLOT_RECEIVING)) begin
-        m_ctx[s].valid = 1'b0;
-        m_ctx[s].open  = 1'b0;
-      end
-      slot_state_prev[s] = slot_state[s];
-    end
   endfunction
 
   // OUTPUT CHECKS
@@ -530,18 +625,34 @@ module tb_ingress;
         end
       end
     end
-    if (cnt_ev.dl_underrun) seen_underrun++;
+    begin
+      int expected = 0;
+      for (int i = exp_underrun_cyc.size() - 1; i >= 0; i--) begin
+        if (exp_underrun_cyc[i] == cyc - 1) begin
+          expected++;
+          exp_underrun_cyc.delete(i);
+        end else if (exp_underrun_cyc[i] < cyc - 1) begin
+          error($sformatf("underrun due in cycle %0d never counted", exp_underrun_cyc[i]));
+          exp_underrun_cyc.delete(i);
+        end
+      end
+      if (int'(cnt_ev.dl_underrun) != expected) begin
+        error($sformatf("%0d underruns counted in cycle %0d, expected %0d", cnt_ev.dl_underrun,
+                        cyc - 1, expected));
+      end
+      seen_underrun += int'(cnt_ev.dl_underrun);
+    end
 
     // Expected writes of a cut packet may be missing. Any that do come must
     // meet a slot that has stopped receiving, so the buffer drops them.
     if (wr_valid) begin
-      bit discard = slot_state[wr_slot] != SLOT_RECEIVING;
       bit same = 1'b0;
       exp_write_t w;
       logic [BEAT_W-1:0] mask;
       checks++;
       writes_seen++;
-      discard_pipe[4'((cyc+CTB_WR_LAT)%PIPE)] = discard;
+      bank_pipe_valid[4'((cyc+CTB_WR_LAT)%PIPE)] = 1'b1;
+      bank_pipe_slot[4'((cyc+CTB_WR_LAT)%PIPE)]  = int'(wr_slot);
       while (exp_write_q.size() != 0) begin
         w = exp_write_q[0];
         mask = '0;
@@ -568,7 +679,7 @@ module tb_ingress;
                 w.k,
                 w.lanes
                 ));
-        end else if (w.optional && !discard) begin
+        end else if (w.optional) begin
           error($sformatf(
                 "frame %0d: write of a cut packet reached receiving slot %0d", w.frame, wr_slot));
         end
@@ -633,6 +744,7 @@ module tb_ingress;
     tdata  = b.data;
     tkeep  = b.keep;
     if (b.sop) model_frame(frame_q.pop_front());
+    taken_cyc[b.frame].push_back(cyc);
   endfunction
 
   task automatic bench_step();
@@ -648,7 +760,6 @@ module tb_ingress;
       release_pending = 1'b0;
       #0.5;
     end
-    follow_slot_states();
     apply_pending();
     model_lookups();
     check_outputs();
@@ -658,8 +769,9 @@ module tb_ingress;
     next_open_valid            = m_next_open_valid;
     cfg.mtu                    = MTU_W'(m_mtu);
     cfg.ethertype              = 16'(m_ethertype);
-    wr_discard                 = discard_pipe[4'(cyc%PIPE)];
-    discard_pipe[4'(cyc%PIPE)] = 1'b0;
+    wr_discard = bank_pipe_valid[4'(cyc%PIPE)]
+        && (slot_state[bank_pipe_slot[4'(cyc%PIPE)]] != SLOT_RECEIVING);
+    bank_pipe_valid[4'(cyc%PIPE)] = 1'b0;
     expand_sends();
     drive_beat();
   endtask
@@ -726,6 +838,7 @@ module tb_ingress;
                                      int stall_cycles);
     int beats = beats_of(f.length);
     drive_beat_t idle = '{default: '0};
+    idle.frame = -1;
     repeat (gap_before) beat_q.push_back(idle);
     for (int m = 0; m < beats; m++) begin
       drive_beat_t b;
@@ -735,6 +848,7 @@ module tb_ingress;
       b.last  = m == beats - 1;
       b.data  = beat_data(f, m);
       b.keep  = b.last ? ((tail >= 64) ? '1 : ((KEEP_W'(1) << tail) - 1'b1)) : {2{$urandom}};
+      b.frame = f.id;
       beat_q.push_back(b);
       if (m == stall_after) repeat (stall_cycles) beat_q.push_back(idle);
       if (!b.last && ($urandom_range(99) < gap_percent)) begin
@@ -871,14 +985,14 @@ module tb_ingress;
     lookup_q.delete();
     exp_write_q.delete();
     exp_missing_q.delete();
+    pkt_q.delete();
+    taken_cyc.delete();
+    exp_underrun_cyc.delete();
     req_q.delete();
     pend_q.delete();
-    foreach (discard_pipe[i]) discard_pipe[i] = 1'b0;
+    foreach (bank_pipe_valid[i]) bank_pipe_valid[i] = 1'b0;
     model_reset();
-    for (int s = 0; s < DL_SLOTS; s++) begin
-      slot_state[s] = SLOT_FREE;
-      slot_state_prev[s] = SLOT_FREE;
-    end
+    for (int s = 0; s < DL_SLOTS; s++) slot_state[s] = SLOT_FREE;
     foreach (seq_next[c, s]) seq_next[c][s] = $urandom_range(32'hFFFF);
     m_running = 1'b1;
     m_next_open = 0;
@@ -909,6 +1023,7 @@ module tb_ingress;
     end
     if (exp_write_q.size() != 0) error($sformatf("%0d row writes never came", exp_write_q.size()));
     if (exp_missing_q.size() != 0) error("a missing count never came");
+    if (exp_underrun_cyc.size() != 0) error("an underrun never came");
     if (seen_underrun != exp_underrun) begin
       error($sformatf("%0d underruns, expected %0d", seen_underrun, exp_underrun));
     end

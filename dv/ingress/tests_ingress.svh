@@ -401,8 +401,10 @@
     tx(RX_ACCEPT_C, 2, 0, 110, 0, 0, 20);
     tx(RX_ACCEPT_C, 2, 0, 111, 0, 0, 20);
     flush();
+    // The slot leaves RECEIVING 2 cycles after the packet's first beat and in
+    // the cycle of the descriptor's, which then finds its window closed
     tx(RX_UNMATCHED, 1, 0, 110, 0, 0, 2);
-    tx(RX_CONFLICT, 2, 1, 110, 0, 0, 2);
+    tx(RX_LATE, 2, 1, 110, 0, 0, 2);
     cycle();
     set_slot(0, SLOT_CLEAR);
     flush();
@@ -410,6 +412,74 @@
     tx(RX_ACCEPT_U, 1, 0, 111, 0, 0, 20);
     cycles(7);
     set_slot(1, SLOT_CLEAR);
+    exp_underrun = 1;
+    flush();
+    end_test();
+  endtask
+
+  // A slot that leaves RECEIVING d cycles after a frame's first beat: up to
+  // 4 the frame is refused at the table, from 5 on it is decided as usual and
+  // an accepted packet is cut.
+  task automatic test_abandon_offsets();
+    int symbol = 120;
+    int underruns = 0;
+    begin_test("ingress_abandon_offsets");
+    for (int d = 1; d <= 9; d++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        bit uplane = kind == 0;
+        mfh_rx_outcome_e want;
+        if (uplane) want = (d <= 4) ? RX_UNMATCHED : RX_ACCEPT_U;
+        else want = (d <= 4) ? RX_CONFLICT : RX_ACCEPT_C;
+        open_window(0, symbol);
+        cycles(2);
+        if (uplane) begin
+          tx(RX_ACCEPT_C, 2, 3, symbol, 1, 0, 40);
+          flush();
+          tx(want, 1, 3, symbol, 1, 0, 40);
+        end else begin
+          tx(want, 2, 3, symbol, 1, 0, 40);
+        end
+        // The first beat is taken in the next cycle, and a slot change
+        // requested now takes effect one cycle after its request
+        if (d == 1) begin
+          set_slot(0, SLOT_CLEAR);
+          cycle();
+        end else begin
+          cycle();
+          cycles(d - 2);
+          set_slot(0, SLOT_CLEAR);
+        end
+        if (uplane && (d >= 5)) underruns++;
+        flush(24);
+        set_slot(0, SLOT_FREE);
+        cycles(2);
+        symbol++;
+      end
+    end
+    exp_underrun = underruns;
+    end_test();
+  endtask
+
+  // A packet held back by the MAC is counted in the cycle its slot is taken,
+  // long before its tail comes
+  task automatic test_stalled_count_cycle();
+    wire_frame f;
+    int count_before;
+    begin_test("ingress_stalled_count_cycle");
+    open_window(1, 130, 16, 100);
+    cycles(2);
+    tx(RX_ACCEPT_C, 2, 2, 130, 0, 0, 100);
+    flush();
+    f = build(1, 2, 130, 0, 0, 100, next_seq(1, 2));
+    f.want = int'(RX_ACCEPT_U);
+    send(f, 0, 0, 20, 600);
+    cycles(60);
+    count_before = seen_underrun;
+    set_slot(1, SLOT_PLAYING);
+    cycles(4);
+    if (seen_underrun != count_before + 1) error("stalled packet not counted at its cut");
+    cycles(100);
+    if (seen_underrun != count_before + 1) error("stalled packet counted twice");
     exp_underrun = 1;
     flush();
     end_test();
@@ -615,6 +685,8 @@
     test_underrun();
     test_stalled_packet();
     test_lookup_race();
+    test_abandon_offsets();
+    test_stalled_count_cycle();
     test_ul_cplane();
     test_reset();
     test_random("ingress_random_full", 24, 9000, 1'b1);

@@ -29,6 +29,7 @@ module tb_regs;
   logic                  tb_running = 1'b0;
   logic                  ring_ready = 1'b0;
   mfh_dl_cnt_ev_t        cnt_ev = '0;
+  mfh_ul_cnt_ev_t        ul_ev = '0;
 
   mfh_regs dut (
     .clk_i                (clk),
@@ -54,7 +55,8 @@ module tb_regs;
     .cfg_apply_slot_i     (cfg_apply_slot),
     .tb_running_i         (tb_running),
     .ring_ready_i         (ring_ready),
-    .dl_cnt_ev_i          (cnt_ev)
+    .dl_cnt_ev_i          (cnt_ev),
+    .ul_cnt_ev_i          (ul_ev)
   );
 
   // Narrow counters, so that saturation is reached in a short run
@@ -73,6 +75,24 @@ module tb_regs;
     .inc_i  (small_inc),
     .clear_i(small_clear),
     .count_o(small_count)
+  );
+
+  // A narrow counter with the increment of a whole UL frame
+  localparam int unsigned BYTES_W = 16;
+  logic [0:0][13:0]        bytes_inc = '0;
+  logic [0:0]              bytes_clear = '0;
+  logic [0:0][BYTES_W-1:0] bytes_count;
+
+  mfh_counters #(
+    .COUNTERS(1),
+    .WIDTH   (BYTES_W),
+    .INC_W   (14)
+  ) u_bytes_counter (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .inc_i  (bytes_inc),
+    .clear_i(bytes_clear),
+    .count_o(bytes_count)
   );
 
   always #5 clk = ~clk;
@@ -98,7 +118,7 @@ module tb_regs;
   localparam logic [11:0] SHADOW = 12'h100;
   localparam logic [11:0] ACTIVE = 12'h200;
   localparam logic [11:0] COUNTER = 12'h300;
-  localparam int unsigned COUNTERS = 19;
+  localparam int unsigned COUNTERS = 21;
 
   // Configuration words: offset, writable bits, reset value
   typedef struct {
@@ -226,6 +246,7 @@ module tb_regs;
     tb_running  = 1'b0;
     cfg_apply   = 1'b0;
     cnt_ev      = '0;
+    ul_ev       = '0;
     test_errors = 0;
     wait_cycles(3);
     rst_n = 1'b1;

@@ -60,7 +60,7 @@ task automatic test_read_write();
     expect_read(ACTIVE + 12'(words[w].offset), s[words[w].offset], "active untouched");
   end
   write_reg(IRQ_ENABLE, 32'hFFFF_FFFF);
-  expect_read(IRQ_ENABLE, 32'h7, "IRQ_ENABLE bits");
+  expect_read(IRQ_ENABLE, 32'h3F, "IRQ_ENABLE bits");
   apb(1'b1, CTRL, 32'h1, 4'b0000);
   expect_read(CTRL, 0, "CTRL without strobe");
   write_reg(CTRL, 32'h1);
@@ -72,7 +72,7 @@ endtask
 // PSLVERR: unmapped addresses, read-only registers, no effect
 task automatic test_pslverr();
   logic [11:0] unmapped[$] = '{12'h020, 12'h0FC, 12'h13C, 12'h078, 12'h07C, 12'h1C0,
-                               12'h23C, 12'h2C0, 12'h34C, 12'h37C, 12'h400, 12'hFFC};
+                               12'h23C, 12'h2C0, 12'h354, 12'h37C, 12'h400, 12'hFFC};
   logic [11:0] read_only[$] = '{ID, STATUS, APPLIED_SLOT, CHECK_CODE, MAX_PKT_PRBS,
                                 12'h200, 12'h204, 12'h240, 12'h2BC};
   set_t s;
@@ -347,10 +347,21 @@ task automatic test_counters();
   foreach (expected[c]) expected[c] = 0;
   for (int n = 0; n < 40; n++) begin
     mfh_dl_cnt_ev_t e;
+    mfh_ul_cnt_ev_t u;
     e = mfh_dl_cnt_ev_t'({$urandom(), $urandom()});
+    u = mfh_ul_cnt_ev_t'({$urandom(), $urandom()});
+    // A frame is at most 9,032 bytes, the largest increment of one cycle
+    u.ul_bytes = (n == 0) ? 14'd9032 : 14'($urandom_range(9032));
     @(posedge clk);
     #1;
     cnt_ev = e;
+    ul_ev  = u;
+    expected[15] += u.ul_incomplete;
+    expected[16] += u.ul_late;
+    expected[17] += u.ul_overrun;
+    expected[18] += u.ul_packet;
+    expected[19] += u.ul_bytes;
+    expected[20] += u.ul_killed;
     expected[0]  += e.rx_frame;
     expected[1]  += e.rx_accept_u;
     expected[2]  += e.rx_accept_c;
@@ -370,6 +381,7 @@ task automatic test_counters();
   @(posedge clk);
   #1;
   cnt_ev = '0;
+  ul_ev  = '0;
   for (int c = 0; c < COUNTERS; c++) begin
     expect_read(COUNTER + 12'(4 * c), expected[c], $sformatf("counter %0d", c));
   end
@@ -418,6 +430,18 @@ task automatic test_counters();
   small_clear = '0;
   small_inc   = '0;
   if (small_count[1] != 8'd7) fail_check("narrow counter clear with event");
+
+  // UL_BYTES increments of a largest frame, saturating
+  for (int n = 0; n < 8; n++) begin
+    @(posedge clk);
+    #1;
+    bytes_inc = 14'd9032;
+    if (bytes_count[0] != 16'(9032 * n)) fail_check($sformatf("bytes after %0d frames", n));
+  end
+  @(posedge clk);
+  #1;
+  bytes_inc = '0;
+  if (bytes_count[0] != 16'hFFFF) fail_check($sformatf("bytes saturation: %0d", bytes_count[0]));
   end_test("regs_counters");
 endtask
 
@@ -458,6 +482,64 @@ task automatic test_interrupts();
   end_test("regs_interrupts");
 endtask
 
+// UL interrupts: each bit is set in the cycle its counter counts
+task automatic test_ul_interrupts();
+  logic [31:0] status;
+  int unsigned counter[3] = '{16, 17, 15};
+  start_test();
+  write_reg(IRQ_ENABLE, 32'h38);
+  for (int b = 0; b < 3; b++) begin
+    // Setup in the event cycle, access in the next: the count and the bit
+    // have both changed, and neither had before the event
+    @(posedge clk);
+    #1;
+    if (irq) fail_check($sformatf("irq before UL event %0d", b));
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = COUNTER + 12'(4 * counter[b]);
+    pstrb  = 4'h0;
+    unique case (b)
+      0: ul_ev.ul_late = 7'd3;
+      1: ul_ev.ul_overrun = 7'd2;
+      default: ul_ev.ul_incomplete = 1'b1;
+    endcase
+    @(negedge clk);
+    if (irq) fail_check($sformatf("irq in the cycle of UL event %0d", b));
+    @(posedge clk);
+    #1;
+    ul_ev   = '0;
+    penable = 1'b1;
+    @(negedge clk);
+    if (!irq) fail_check($sformatf("no irq after UL event %0d", b));
+    if (prdata != ((b == 0) ? 3 : ((b == 1) ? 2 : 1))) begin
+      fail_check($sformatf("counter %0d reads %0d with its irq", counter[b], prdata));
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    read_reg(IRQ_STATUS, status);
+    if (status != 32'(8 << b)) fail_check($sformatf("IRQ_STATUS 0x%0h for UL bit %0d", status, b));
+    write_reg(IRQ_STATUS, 32'(8 << b));
+    expect_read(IRQ_STATUS, 0, "UL bit cleared");
+  end
+
+  // No UL bit for packets, bytes or killed frames
+  @(posedge clk);
+  #1;
+  ul_ev.ul_packet = 1'b1;
+  ul_ev.ul_bytes  = 14'd1000;
+  ul_ev.ul_killed = 1'b1;
+  @(posedge clk);
+  #1;
+  ul_ev = '0;
+  expect_read(IRQ_STATUS, 0, "no bit for packets, bytes or killed frames");
+  expect_read(12'h34C, 1000, "UL_BYTES");
+  expect_read(12'h350, 1, "UL_KILLED");
+  if (irq) fail_check("irq without a UL error");
+  end_test("regs_ul_interrupts");
+endtask
+
 // Reset while a commit is being checked, then a new commit
 task automatic test_reset_mid_commit();
   set_t        s;
@@ -494,5 +576,6 @@ task automatic run_tests();
   test_check_random();
   test_counters();
   test_interrupts();
+  test_ul_interrupts();
   test_reset_mid_commit();
 endtask

@@ -230,6 +230,13 @@ module tb_timebase;
   // The next window to open changes in the cycle of W(n), one after the event
   logic [SYM_W-1:0]  pending_next_open;
   bit                pending_next_known = 1'b0;
+  // Edges of the next-open valid and of running, for the alignment hold
+  int unsigned       next_open_rise = 0;
+  int unsigned       next_open_fall = 0;
+  int unsigned       running_rise = 0;
+  int unsigned       running_fall = 0;
+  bit                next_open_prev = 1'b0;
+  bit                running_prev = 1'b0;
 
   task automatic fail_check(input string what);
     if (test_errors < 10) $display("  error at cycle %0d: %s", cycle, what);
@@ -329,6 +336,14 @@ module tb_timebase;
     end
     pending_next_open  = expected_next_open;
     pending_next_known = next_open_known;
+    if (rst_n) begin
+      if (next_open_valid && !next_open_prev) next_open_rise = cycle;
+      if (!next_open_valid && next_open_prev) next_open_fall = cycle;
+      if (running && !running_prev) running_rise = cycle;
+      if (!running && running_prev) running_fall = cycle;
+    end
+    next_open_prev = rst_n && next_open_valid;
+    running_prev   = rst_n && running;
   end
 
   // DRIVE

@@ -33,6 +33,14 @@ task automatic test_align_high_time();
                          apply_count, SLOT_NUM_W'(q0)));
   end
   if (abandon_count != 0) fail_check("abandon without a step");
+  // Running from the cycle after ENABLE is seen, no next window for 256 cycles
+  if (running_rise != enable_cycle + 1) begin
+    fail_check($sformatf("running from cycle %0d, ENABLE seen in %0d", running_rise, enable_cycle));
+  end
+  if (next_open_rise != enable_cycle + 257) begin
+    fail_check($sformatf("next open valid from cycle %0d, expected %0d", next_open_rise,
+                         enable_cycle + 257));
+  end
   end_test("timebase_align_high_time");
 endtask
 
@@ -99,6 +107,11 @@ task automatic check_step(input longint signed jump, input string name);
   end
   if (expected_skips == 0) fail_check("bench: holdoff holds no symbol");
   if (abandon_count != 1) fail_check("abandon after the step");
+  // No next window from the step cycle for exactly 256 cycles
+  if (next_open_fall != step_cycle || next_open_rise != step_cycle + 256) begin
+    fail_check($sformatf("next open invalid from %0d, valid again from %0d, step cycle %0d",
+                         next_open_fall, next_open_rise, step_cycle));
+  end
   end_test(name);
 endtask
 
@@ -137,6 +150,21 @@ task automatic test_enable_clear();
   if (running) fail_check("still running");
   if (next_open_valid) fail_check("next open valid after stop");
   if (skipped != 0) fail_check("symbols counted on stop");
+  // The abandon cycle follows the cycle in which the cleared ENABLE is seen
+  if (running_fall != clear_cycle + 1 || next_open_fall != clear_cycle + 1) begin
+    fail_check($sformatf("running low from %0d, next open from %0d, ENABLE seen low in %0d",
+                         running_fall, next_open_fall, clear_cycle));
+  end
+
+  // Enabled again, the hold starts over
+  quiet           = 1'b0;
+  next_open_known = 1'b0;
+  enable_now(align_time);
+  wait_cycles(300);
+  if (running_rise != enable_cycle + 1 || next_open_rise != enable_cycle + 257) begin
+    fail_check($sformatf("enabled again in %0d: running from %0d, next open from %0d",
+                         enable_cycle, running_rise, next_open_rise));
+  end
   end_test("timebase_enable_clear");
 endtask
 
