@@ -43,7 +43,7 @@ package mfh_top_tb_cfg_pkg;
   localparam int unsigned IRQ_TIME_STEP = 4;
 
   // COUNTERS
-  localparam int unsigned NUM_COUNTERS = 19;
+  localparam int unsigned NUM_COUNTERS = 21;
   localparam int unsigned C_RX_FRAMES = 0;
   localparam int unsigned C_RX_ACCEPT_U = 1;
   localparam int unsigned C_RX_ACCEPT_C = 2;
@@ -63,6 +63,8 @@ package mfh_top_tb_cfg_pkg;
   localparam int unsigned C_UL_LATE = 16;
   localparam int unsigned C_UL_OVERRUN = 17;
   localparam int unsigned C_UL_PACKETS = 18;
+  localparam int unsigned C_UL_BYTES = 19;
+  localparam int unsigned C_UL_KILLED = 20;
 
   function automatic string counter_name(int unsigned c);
     string names[NUM_COUNTERS] = '{
@@ -84,7 +86,9 @@ package mfh_top_tb_cfg_pkg;
         "UL_INCOMPLETE",
         "UL_LATE",
         "UL_OVERRUN",
-        "UL_PACKETS"
+        "UL_PACKETS",
+        "UL_BYTES",
+        "UL_KILLED"
     };
     return names[c];
   endfunction

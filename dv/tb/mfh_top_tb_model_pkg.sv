@@ -5,7 +5,10 @@ package mfh_top_tb_model_pkg;
   localparam longint unsigned HOLDOFF_NS = 11000;
   localparam int CLEAR_CYCLES = 3312;
   localparam int CLEAR_SLACK = 16;  // a cleared slot is FREE at most this late
-  localparam int WRITE_SLACK = 16;  // the check leaves 16 cycles from a last beat to the prefetch
+  localparam int DECIDE_SPAN = 4;  // a slot leaving this many cycles after a first beat cuts the lookup
+  localparam int ROW_CHECK_LAT = 5;  // beat taken to its slot check
+  localparam int ROW_WRITE_LAT = 8;  // beat taken to the banks
+  localparam int ALIGN_CYCLES = 256;
   localparam int COUNT_SLACK = 24;  // cycles from an event to its counter
   localparam int HIST_BITS = 18;
   localparam int NEVER = 32'h7FFF_FFFF;
@@ -71,7 +74,8 @@ package mfh_top_tb_model_pkg;
     longint unsigned s_ns, p_ns, w_ns, c_ns, f_ns;
     bit opened, closed, has_slot, prefetched, started, done, abandoned;
     int slot;
-    int c_open, c_last_write;
+    int c_open;
+    int left_at;  // cycle the slot left RECEIVING
     int beat;
     dsc_t dl[64];
     bit ul_valid[64];
@@ -87,10 +91,35 @@ package mfh_top_tb_model_pkg;
       c_ns = p_ns - cfg.rx_late();
       f_ns = p_ns - cfg.lead();
       label = int'((14 * q + i) & 16'hFFFF);
-      c_last_write = -(1 << 24);
+      left_at = 32'h7FFF_FFFF;
       foreach (dl[e]) dl[e] = '0;
       foreach (ul_valid[e]) ul_valid[e] = 0;
     endfunction
+  endclass
+
+  // One beat of an accepted packet on its way to the banks
+  class tb_row;
+    tb_sym sym;
+    int packet;
+    int taken;
+    int due;
+    int stream;
+    int base;
+    int lo, hi;
+    bit length_bad;  // a last beat of the wrong length, never written
+    logic [BEAT_W-1:0] data;
+  endclass
+
+  // Outcome of a frame that reached the section table, final once no slot
+  // can leave RECEIVING inside its decision
+  class tb_outcome;
+    int first;
+    int last;
+    mfh_rx_outcome_e outcome;
+    logic [7:0] msg;
+    bit length_bad;
+    int packet;  // accepted packet, 0 for none
+    tb_sym sym;
   endclass
 
   // REFERENCE MODEL
@@ -126,9 +155,8 @@ package mfh_top_tb_model_pkg;
     tb_cfg gen_cfg;
     bit have_last;
     longint unsigned last_w, last_c, last_f, last_p, last_s;
-    int align_cycle;
-    int last_decided_cycle;
-    tb_sym last_decided_sym;
+    int align_end;  // last cycle of an alignment
+    int stop_at;  // abandon cycle of a cleared ENABLE
     tb_sym syms[$];
     tb_sym playing;
     int last_play_end;
@@ -150,6 +178,14 @@ package mfh_top_tb_model_pkg;
     bit fr_header_ok;
     bit fr_writing;
     tb_sym fr_sym;
+    tb_sym fr_table_sym;  // symbol whose section table the frame reached
+    int fr_packet;
+    int packets;
+
+    // rows in the write pipeline, outcomes still open to a slot leaving
+    tb_row rows[$];
+    tb_outcome deferred[$];
+    tb_outcome ul_recent[$];
 
     // counters
     cnt_ev_t cnt[NUM_COUNTERS][$];
@@ -273,8 +309,13 @@ package mfh_top_tb_model_pkg;
     // RESET
     function void do_reset(int c);
       // reads before the reset see the counts before it
+      settle_outcomes(NEVER);
       while (reads.size() > 0 && reads[0].cycle < c) check_read(reads.pop_front());
-      running = 0;
+      running   = 0;
+      stop_at   = NEVER;
+      align_end = -NEVER;
+      rows.delete();
+      ul_recent.delete();
       syms.delete();
       playing = null;
       last_play_end = -NEVER;
@@ -285,8 +326,9 @@ package mfh_top_tb_model_pkg;
         seq_seen[m][s] = 0;
         seq_expected[m][s] = 0;
       end
-      fr_active  = 0;
+      fr_active = 0;
       fr_writing = 0;
+      fr_table_sym = null;
       foreach (cnt[n]) cnt[n].delete();
       active = new();
       gen_cfg = active;
@@ -315,25 +357,23 @@ package mfh_top_tb_model_pkg;
       end
     endfunction
 
-    function void align(int c, longint unsigned t_lo, longint unsigned t_hi, bit count_skipped);
-      longint unsigned q_lo, q_hi;
-      int unsigned i_lo, i_hi;
-      first_at_or_after(t_lo + HOLDOFF_NS, active, q_lo, i_lo);
-      first_at_or_after(t_hi + HOLDOFF_NS, active, q_hi, i_hi);
-      if (q_lo != q_hi || i_lo != i_hi)
-        undecided(c, "first symbol after alignment depends on the exact alignment cycle");
-      gen_q = q_lo;
-      gen_i = i_lo;
+    // Alignment at block time t_a, which ends in cycle last
+    function void align(int c, longint unsigned t_a, int last, bit count_skipped);
+      longint unsigned q0;
+      int unsigned i0;
+      first_at_or_after(t_a + HOLDOFF_NS, active, q0, i0);
+      gen_q = q0;
+      gen_i = i0;
       gen_cfg = active;
       have_last = 0;
       running = 1;
-      align_cycle = c;
+      align_end = last;
       if (count_skipped) begin
         // symbols whose window opens inside the hold-off are counted
         longint unsigned q;
         int i;
-        q = q_lo;
-        i = int'(i_lo);
+        q = q0;
+        i = int'(i0);
         forever begin
           tb_sym s;
           if (i == 0) begin
@@ -342,7 +382,7 @@ package mfh_top_tb_model_pkg;
             i = 13;
           end else i--;
           s = new(q, i, active);
-          if (s.w_ns < t_lo) break;
+          if (s.w_ns < t_a) break;
           stat_holdoff++;
           hit("symbol_skipped_in_holdoff");
           count(C_ABANDONED, c, cycle_estimate(c, s.w_ns) + COUNT_SLACK);
@@ -445,31 +485,100 @@ package mfh_top_tb_model_pkg;
       if (s.has_slot) free_at[s.slot] = c + CLEAR_CYCLES;
     endfunction
 
-    function void underrun_check(tb_sym s, int c);
-      if (fr_active && fr_writing && fr_sym == s) begin
+    // Counts the outcomes that no slot can change any more
+    function void settle_outcomes(int c);
+      while (deferred.size() > 0 && deferred[0].first + DECIDE_SPAN < c) begin
+        tb_outcome o = deferred.pop_front();
+        count_outcome(o.outcome, o.first, o.last);
+      end
+    endfunction
+
+    // Rows whose cycle at the banks has come
+    function void apply_rows(int c);
+      while (rows.size() > 0 && rows[0].due <= c) begin
+        tb_row w = rows.pop_front();
+        if (w.length_bad || w.due >= w.sym.left_at) continue;
+        for (int i = 0; i < 16; i++) begin
+          int k = w.base + i;
+          if (k >= w.lo && k < w.hi) w.sym.data[w.stream*4096+k] = w.data[32*i+:32];
+        end
+      end
+    endfunction
+
+    function mfh_rx_outcome_e cut_outcome(int c, logic [7:0] msg, int first);
+      if (msg == MSG_DL_UPLANE) return RX_UNMATCHED;
+      if (msg == MSG_DL_CPLANE) return RX_CONFLICT;
+      undecided(c, $sformatf(
+                "UL descriptor of cycle %0d meets an abandon %0d cycles later", first, c - first));
+      return RX_CONFLICT;
+    endfunction
+
+    function void drop_rows(int packet);
+      tb_row kept[$];
+      foreach (rows[n]) if (rows[n].packet != packet) kept.push_back(rows[n]);
+      rows = kept;
+    endfunction
+
+    // The slot of s leaves RECEIVING in cycle c
+    function void slot_leaves(tb_sym s, int c);
+      int lost_first[int];
+      bit lost_now  [int];
+      s.left_at = c;
+
+      // frames whose lookup the slot leaves under write nothing
+      foreach (deferred[n]) begin
+        tb_outcome o = deferred[n];
+        if (o.sym != s || c - o.first < 1 || c - o.first > DECIDE_SPAN) continue;
+        if (!o.length_bad) o.outcome = cut_outcome(c, o.msg, o.first);
+        if (o.packet != 0) drop_rows(o.packet);
+        hit("slot_left_during_lookup");
+      end
+      foreach (ul_recent[n])
+      if (ul_recent[n].sym == s && c - ul_recent[n].first >= 1 &&
+          c - ul_recent[n].first <= DECIDE_SPAN)
+        void'(cut_outcome(c, MSG_UL_CPLANE, ul_recent[n].first));
+      if (fr_active && fr_table_sym == s && c - fr_first >= 1 && c - fr_first <= DECIDE_SPAN) begin
+        fr_outcome = cut_outcome(c, fr_hdr.msg, fr_first);
+        hit("slot_left_during_lookup");
+        if (fr_writing) begin
+          drop_rows(fr_packet);
+          fr_writing = 0;
+        end
+      end
+
+      // beats still on their way are lost, and so is a tail not yet taken
+      foreach (rows[n]) begin
+        tb_row w = rows[n];
+        if (w.sym != s) continue;
+        // A last beat of the wrong length checked before c is known not to write.
+        if (w.length_bad && w.taken < c - ROW_CHECK_LAT) continue;
+        if (!lost_first.exists(w.packet)) begin
+          lost_first[w.packet] = w.taken;
+          lost_now[w.packet]   = 0;
+        end
+        if (w.taken >= c - ROW_CHECK_LAT) lost_now[w.packet] = 1;
+      end
+      if (fr_active && fr_writing && fr_sym == s &&
+          fr_beats < (32 + 48 * int'(fr_hdr.prb_count) + 63) / 64) begin
+        if (!lost_first.exists(fr_packet)) lost_first[fr_packet] = c;
+        lost_now[fr_packet] = 1;
         fr_writing = 0;
-        count(C_DL_UNDERRUN, c, c + COUNT_SLACK);
+        hit("underrun_tail_not_taken");
+      end
+      foreach (lost_first[pkt]) begin
+        int x;
+        x = lost_now[pkt] ? c : lost_first[pkt] + ROW_WRITE_LAT;
+        count(C_DL_UNDERRUN, x, x);
         hit("underrun");
-      end else if (c - s.c_last_write < WRITE_SLACK) begin
-        undecided(c, $sformatf(
-                  "symbol %0d: rows written %0d cycles before its slot left RECEIVING",
-                  s.label,
-                  c - s.c_last_write
-                  ));
+        if (x > c) hit("underrun_at_first_lost_beat");
       end
     endfunction
 
     function void abandon(tb_sym s, int c);
-      if (s == last_decided_sym && c - last_decided_cycle < 8)
-        undecided(c, $sformatf(
-                  "symbol %0d abandoned %0d cycles after a frame's first beat",
-                  s.label,
-                  c - last_decided_cycle
-                  ));
       s.abandoned = 1;
       count(C_ABANDONED, c, c + COUNT_SLACK);
       if (s.has_slot && !s.done) begin
-        if (!s.prefetched) underrun_check(s, c);
+        if (!s.prefetched) slot_leaves(s, c);
         release_slot(s, c);
       end
     endfunction
@@ -524,7 +633,7 @@ package mfh_top_tb_model_pkg;
             continue;
           end
           s.prefetched = 1;
-          underrun_check(s, c);
+          slot_leaves(s, c);
           begin
             int missing = 0;
             foreach (s.dl[e]) if (s.dl[e].valid && s.dl[e].received != s.dl[e].count) missing++;
@@ -600,6 +709,7 @@ package mfh_top_tb_model_pkg;
       compare_beat(c, r, 1, s.beat == 0, (s.beat == k_total - 1) || abort_now, abort_now, s.label,
                    beat_data(s, s.beat));
       if (s.beat == 0) stat_first_beats++;
+      if (abort_now && s.beat == k_total - 1) hit("abort_on_last_beat");
       stat_beats++;
       s.beat++;
       if (abort_now) begin
@@ -636,6 +746,7 @@ package mfh_top_tb_model_pkg;
       fr_header_ok = 0;
       fr_writing = 0;
       fr_sym = null;
+      fr_table_sym = null;
 
       // format
       if (c >= format_lo && c < format_hi && format_ok(
@@ -666,16 +777,18 @@ package mfh_top_tb_model_pkg;
       s = null;
       foreach (syms[n])
       if (syms[n].opened && !syms[n].closed && syms[n].has_slot && !syms[n].abandoned &&
-            syms[n].label == int'(h.symbol))
+            c < syms[n].left_at && syms[n].label == int'(h.symbol))
         s = syms[n];
       if (s == null) begin
         tb_sym nxt;
-        nxt = running ? next_unopened() : null;
+        if (!running || c <= align_end) begin
+          if (running) hit("frame_while_aligning");
+          return RX_EARLY;
+        end
+        nxt = next_unopened();
         if (nxt == null) return RX_EARLY;
         if (sym_at_or_after(h.symbol, SYM_W'(nxt.label))) return RX_EARLY;
-        // while the timebase aligns every such frame is early
-        if (c < align_cycle + 128)
-          undecided(c, "frame for a past symbol while the timebase aligns");
+        if (c <= align_end + ALIGN_CYCLES) hit("late_frame_after_alignment");
         foreach (syms[n])
         if (syms[n].label == int'(h.symbol) && syms[n].has_slot && syms[n].closed && block_time(
                 c - 1
@@ -696,8 +809,7 @@ package mfh_top_tb_model_pkg;
       if (!in_seq) return RX_OUT_OF_SEQ;
 
       // section table
-      last_decided_cycle = c;
-      last_decided_sym = s;
+      fr_table_sym = s;
       entry = stream * 4 + int'(h.section[1:0]);
       if (h.msg == MSG_UL_CPLANE) begin
         if (s.ul_valid[entry]) return RX_CONFLICT;
@@ -723,27 +835,38 @@ package mfh_top_tb_model_pkg;
       s.dl[entry].next = 16'(start + cnt_prb);
       fr_writing = 1;
       fr_sym = s;
+      packets++;
+      fr_packet = packets;
       hit($sformatf("write_rotation_%0d", (12 * start - 8 + stream + 16) % 16));
       if (start + cnt_prb == 275) hit("packet_ending_in_prb_274");
       return RX_ACCEPT_U;
     endfunction
 
-    function void write_rows(int c, logic [BEAT_W-1:0] data);
-      int base, lo, hi;
-      tb_sym s;
-      s = fr_sym;
-      lo = 12 * int'(fr_hdr.start_prb);
-      hi = 12 * (int'(fr_hdr.start_prb) + int'(fr_hdr.prb_count));
-      base = lo - 8 + 16 * fr_beats;
-      for (int i = 0; i < 16; i++) begin
-        int k = base + i;
-        if (k >= lo && k < hi) s.data[int'(fr_hdr.stream)*4096+k] = data[32*i+:32];
-      end
-      s.c_last_write = c;
+    function void write_rows(int c, logic [BEAT_W-1:0] data, bit length_bad);
+      tb_row w = new();
+      w.length_bad = length_bad;
+      w.sym = fr_sym;
+      w.packet = fr_packet;
+      w.taken = c;
+      w.due = c + ROW_WRITE_LAT;
+      w.stream = int'(fr_hdr.stream);
+      w.lo = 12 * int'(fr_hdr.start_prb);
+      w.hi = 12 * (int'(fr_hdr.start_prb) + int'(fr_hdr.prb_count));
+      w.base = w.lo - 8 + 16 * fr_beats;
+      w.data = data;
+      rows.push_back(w);
+    endfunction
+
+    function void count_outcome(mfh_rx_outcome_e o, int first, int last);
+      count(C_RX_FRAMES, first, last + COUNT_SLACK);
+      count(outcome_counter(o), first, last + COUNT_SLACK);
+      stat_frames[int'(o)]++;
+      hit($sformatf("outcome_%s", o.name()));
     endfunction
 
     function void ingress(int c, cyc_rec_t r);
       int expected_beats;
+      bit length_bad, accepted;
       if (!r.ax_valid) return;
       if (!fr_active) begin
         fr_active = 1;
@@ -753,21 +876,40 @@ package mfh_top_tb_model_pkg;
         fr_outcome = decide(c, fr_hdr, r.ax_last, r.ax_keep);
       end
       expected_beats = (32 + 48 * int'(fr_hdr.prb_count) + 63) / 64;
-      if (r.ax_last && 64 * fr_beats + $countones(r.ax_keep) != 32 + 48 * int'(fr_hdr.prb_count))
-        fr_writing = 0;
-      if (fr_writing && fr_beats < expected_beats) write_rows(c, r.ax_data);
+      length_bad = r.ax_last &&
+          64 * fr_beats + $countones(r.ax_keep) != 32 + 48 * int'(fr_hdr.prb_count);
+      if (fr_writing && fr_beats < expected_beats) write_rows(c, r.ax_data, length_bad);
+      if (length_bad) fr_writing = 0;
       fr_beats++;
       if (r.ax_last) begin
-        int bytes;
-        bytes = 64 * (fr_beats - 1) + $countones(r.ax_keep);
-        if (fr_header_ok && fr_hdr.msg == MSG_DL_UPLANE && bytes != 32 + 48 * int'(fr_hdr.prb_count))
-          fr_outcome = RX_MALFORMED;
-        count(C_RX_FRAMES, fr_first, c + COUNT_SLACK);
-        count(outcome_counter(fr_outcome), fr_first, c + COUNT_SLACK);
-        stat_frames[int'(fr_outcome)]++;
-        hit($sformatf("outcome_%s", fr_outcome.name()));
-        fr_active  = 0;
+        length_bad = length_bad && fr_header_ok && fr_hdr.msg == MSG_DL_UPLANE;
+        accepted   = (fr_outcome == RX_ACCEPT_U);
+        if (length_bad) fr_outcome = RX_MALFORMED;
+        // The UL model reads a UL descriptor's count in this cycle, so it is not
+        // deferred. An abandon that meets its lookup is left undecided.
+        if (fr_table_sym != null && fr_hdr.msg == MSG_UL_CPLANE) begin
+          tb_outcome o = new();
+          o.first = fr_first;
+          o.sym   = fr_table_sym;
+          ul_recent.push_back(o);
+          if (ul_recent.size() > 8) void'(ul_recent.pop_front());
+        end
+        if (fr_table_sym != null && fr_hdr.msg != MSG_UL_CPLANE && c < fr_first + DECIDE_SPAN) begin
+          tb_outcome o = new();
+          o.first = fr_first;
+          o.last = c;
+          o.outcome = fr_outcome;
+          o.msg = fr_hdr.msg;
+          o.length_bad = length_bad;
+          o.packet = accepted ? fr_packet : 0;
+          o.sym = fr_table_sym;
+          deferred.push_back(o);
+        end else begin
+          count_outcome(fr_outcome, fr_first, c);
+        end
+        fr_active = 0;
         fr_writing = 0;
+        fr_table_sym = null;
       end
     endfunction
 
@@ -790,14 +932,13 @@ package mfh_top_tb_model_pkg;
       while (events.size() > 0 && events[0].cycle <= c) begin
         tb_ev ev = events.pop_front();
         case (ev.kind)
+          // The bench stamps an enable with its APB access cycle and a stop with
+          // the cycle after it.
           EV_ENABLE: begin
-            if (!running) align(c, block_time(ev.cycle), block_time(ev.cycle + 6), 0);
+            if (!running) align(c, block_time(ev.cycle + 1), ev.cycle + 1 + ALIGN_CYCLES, 0);
           end
           EV_DISABLE: begin
-            if (running) begin
-              abandon_all(c);
-              running = 0;
-            end
+            if (running) stop_at = ev.cycle + 1;
           end
           EV_FORMAT: begin
             format_prev = format_cfg;
@@ -839,16 +980,22 @@ package mfh_top_tb_model_pkg;
         bench_events(c);
         stage_a_done = 1;
       end
-      if (!step && !fill_schedule(c)) return 0;
+      if (!step && c != stop_at && !fill_schedule(c)) return 0;
       stage_a_done = 0;
 
-      if (step) begin
+      settle_outcomes(c);
+      if (step || c == stop_at) begin
         bit was_running;
         tb_sym was_playing;
         was_running = running;
         was_playing = playing;
-        count(C_TIME_STEPS, c - 8, c + COUNT_SLACK);
+        if (step) count(C_TIME_STEPS, c - 8, c + COUNT_SLACK);
+        if (c == stop_at) begin
+          stop_at = NEVER;
+          if (step) undecided(c, "time step in the abandon cycle of a cleared ENABLE");
+        end
         if (was_running) begin
+          if (was_playing != null && !step) hit("playout_stopped_by_enable");
           if (was_playing != null) begin
             playing = was_playing;
             playout(c, r, 1);
@@ -857,16 +1004,17 @@ package mfh_top_tb_model_pkg;
           end
           abandon_all(c);
           if (was_playing != null) was_playing.abandoned = 1;
-          align(c, now_ns, now_ns, 1);
+          if (step) align(c, now_ns, c + ALIGN_CYCLES - 1, 1);
+          else running = 0;
         end else begin
           compare_beat(c, r, 0, 0, 0, 0, 0, '0);
         end
-        ingress(c, r);
       end else begin
         if (running) instants(c, now_ns);
         playout(c, r, 0);
-        ingress(c, r);
       end
+      apply_rows(c);
+      ingress(c, r);
 
       // drop finished symbols
       while (syms.size() > 0 && (syms[0].done || syms[0].abandoned || (syms[0].opened && !syms[0].has_slot)))
@@ -877,6 +1025,7 @@ package mfh_top_tb_model_pkg;
 
     // Remaining counter reads at the end of a test
     function void flush();
+      settle_outcomes(NEVER);
       while (reads.size() > 0) check_read(reads.pop_front());
     endfunction
 

@@ -226,7 +226,6 @@ task t_layers_1_to_16();
     s = sym(enable_q, enable_i);
     run_symbols(s, 2, (l % 2) ? 0 : 25);
     wait_played(s);
-    wait_quiet();
     disable_schedule();
     read_counters();
   end
@@ -840,7 +839,8 @@ task t_step_pending_commit();
   expect_counter(C_TIME_STEPS, 1);
 endtask
 
-// Random time steps forward and back under random traffic
+// Random time steps forward and back and random stops and enables under
+// random traffic, with frames for symbols around each alignment
 task t_random_steps();
   tb_cfg c;
   tb_sym s, n2;
@@ -852,20 +852,32 @@ task t_random_steps();
   $display("INFO %s carrier %0d PRBs, %0d layers", test_name, prbs, layers);
   bring_up(c);
   s = sym(enable_q, enable_i);
-  for (int episode = 0; episode < 8; episode++) begin
+  for (int episode = 0; episode < 10; episode++) begin
     int cs;
     longint signed jump_slots;
     run_symbols(s, $urandom_range(1, 4), $urandom_range(0, 20));
-    wait_tx_idle();
-    wait_cycles($urandom_range(20, 4000));
-    // keep the step cycle off every instant by a few cycles
-    while (instants_near(vif.cyc + 6, vif.cyc + 16, 0)) wait_cycles(1);
-    cs = vif.cyc + 4;
-    jump_slots = longint'($urandom_range(0, 12)) - 3;
-    n2 = sym(longint'(s.q) + jump_slots, $urandom_range(0, 13));
-    timeline_step(cs, n2.w_ns - HOLDOFF_NS - $urandom_range(1, 5000));
-    s = n2;
-    while (cycle_at(s.w_ns) < cs + int'(TIME_LATENCY) + 3530) s = sym_after(s);
+    wait_cycles($urandom_range(0, 4000));
+    if ($urandom_range(0, 2) == 0) begin
+      stop_schedule_at(vif.cyc + 4 + $urandom_range(0, 3));
+      wait_cycles($urandom_range(0, 3000));
+      enable_at(vif.cyc + 2 + $urandom_range(0, 40));
+      s = sym(enable_q, enable_i);
+    end else begin
+      cs = vif.cyc + 4;
+      jump_slots = longint'($urandom_range(0, 12)) - 3;
+      n2 = sym(longint'(s.q) + jump_slots, $urandom_range(0, 13));
+      timeline_step(cs, n2.w_ns - HOLDOFF_NS - $urandom_range(1, 5000));
+      s = n2;
+      while (cycle_at(s.w_ns) < cs + int'(TIME_LATENCY) + 3530) s = sym_after(s);
+    end
+    // descriptors for the first symbol and those just before it
+    for (int k = 0; k < 4; k++) begin
+      int unsigned l, label, section;
+      l = $urandom_range(0, layers - 1);
+      label = (s.label - $urandom_range(0, 3)) & 16'hFFFF;
+      section = $urandom_range(0, 255);
+      send(cplane(2, l, label, section, 0, 1, next_seq(2, l)), vif.cyc + $urandom_range(0, 300));
+    end
   end
   run_symbols(s, 3);
   wait_played(s);
@@ -932,7 +944,6 @@ task t_ctrl_enable_commit();
   wait_played(s);
   // ENABLE cleared with COMMIT: the schedule stops, then the set applies at once
   b = small_cfg(12, 6);
-  wait_quiet();
   commit(b, code, slot, 0);
   if (code != 0) bench_error($sformatf("set refused with code %0d", code));
   reg_read(A_STATUS, v);
@@ -1238,7 +1249,431 @@ task t_full_carrier();
   read_counters();
 endtask
 
+// CTRL WRITES ON EXACT CYCLES
+
+// Sets ENABLE with its APB access phase in cycle w
+task enable_at(int w);
+  int c;
+  if (vif.cyc > w - 2)
+    bench_error($sformatf("enable meant for cycle %0d asked in %0d", w, vif.cyc));
+  wait_cycle(w - 2);
+  reg_write(A_CTRL, CTRL_ENABLE, 4'hF, c);
+  if (c != w) bench_error($sformatf("ENABLE written in cycle %0d, meant for %0d", c, w));
+  note_enable(c);
+endtask
+
+// Clears ENABLE so that its abandon cycle is a
+task stop_schedule_at(int a);
+  int c;
+  if (vif.cyc > a - 4) bench_error($sformatf("stop meant for cycle %0d asked in %0d", a, vif.cyc));
+  wait_cycle(a - 4);
+  reg_write(A_CTRL, 0, 4'hF, c);
+  if (c != a - 2) bench_error($sformatf("ENABLE cleared in cycle %0d, meant for %0d", c, a - 2));
+  note_disable(c);
+endtask
+
+// CTRL write with its access phase in cycle w, and a STATUS read right
+// behind it with its access phase in cycle w + 2
+task ctrl_then_status(input logic [31:0] value, input int w, output logic [31:0] status);
+  if (vif.cyc > w - 2)
+    bench_error($sformatf("CTRL write meant for cycle %0d asked in %0d", w, vif.cyc));
+  wait_cycle(w - 2);
+  @(negedge vif.clk);
+  vif.psel_i = 1;
+  vif.penable_i = 0;
+  vif.pwrite_i = 1;
+  vif.paddr_i = APB_AW'(A_CTRL);
+  vif.pwdata_i = value;
+  vif.pstrb_i = 4'hF;
+  vif.pprot_i = 3'b000;
+  @(negedge vif.clk);
+  vif.penable_i = 1;
+  if (vif.cyc != w) bench_error($sformatf("CTRL written in cycle %0d, meant for %0d", vif.cyc, w));
+  @(negedge vif.clk);
+  if (apb_err_seen !== 1'b0 || apb_ready_seen !== 1'b1) bench_error("CTRL write not taken cleanly");
+  vif.penable_i = 0;
+  vif.pwrite_i  = 0;
+  vif.paddr_i   = APB_AW'(A_STATUS);
+  vif.pstrb_i   = 4'h0;
+  @(negedge vif.clk);
+  vif.penable_i = 1;
+  @(negedge vif.clk);
+  status = apb_rdata_seen;
+  if (apb_err_seen !== 1'b0 || apb_ready_seen !== 1'b1)
+    bench_error("STATUS read not taken cleanly");
+  vif.psel_i = 0;
+  vif.penable_i = 0;
+  if (value[0]) note_enable(w);
+  else note_disable(w);
+endtask
+
+// First enable cycle from c0 on whose first symbol changes when T_a is taken
+// one cycle later (later = 1) or one cycle earlier (later = 0)
+function int enable_edge(int c0, bit later);
+  for (int w = c0; w < c0 + 20000; w++) begin
+    longint unsigned q_a, q_b;
+    int unsigned i_a, i_b;
+    model.first_at_or_after(block_time(w + 1) + HOLDOFF_NS, cfg_active, q_a, i_a);
+    model.first_at_or_after(block_time(later ? w + 2 : w) + HOLDOFF_NS, cfg_active, q_b, i_b);
+    if (q_a != q_b || i_a != i_b) return w;
+  end
+  bench_error("no enable cycle on a symbol edge");
+  return c0;
+endfunction
+
+function tb_sym sym_before(tb_sym s);
+  if (s.i == 0) return sym(s.q - 1, 13, s.cfg);
+  return sym(s.q, s.i - 1, s.cfg);
+endfunction
+
+// Descriptor for every entry of streams 0 to 3, PRBs 0 to 7
+task describe_entries(tb_sym s, int c);
+  for (int l = 0; l < 4; l++)
+    for (int e = 0; e < 4; e++) send(cplane(2, l, s.label, e, 0, 8, next_seq(2, l)), c);
+endtask
+
+// A packet held by the MAC after its fourth beat whose tail never comes
+task t_underrun_tail_never();
+  tb_cfg   c;
+  tb_sym   s;
+  tb_frame f;
+  int cw, cf;
+  c = small_cfg(16, 2);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  wait_tx_idle();
+  cw = cycle_at(s.w_ns) + 1;
+  cf = cycle_at(s.f_ns);
+  send_section(1, s, 1, 0, 16, 187, cw);
+  send(cplane(2, 0, s.label, 0, 0, 16, next_seq(2, 0)), cw);
+  f = uplane(0, s.label, 0, 0, 16, next_seq(1, 0));
+  f.pause_beat = 4;
+  f.pause_cycles = NEVER;
+  send(f, cw);
+
+  // counted in the prefetch cycle and seen from two cycles later
+  wait_cycle(cf - 8);
+  expect_counter(C_DL_UNDERRUN, 0);
+  wait_cycle(cf);
+  expect_counter(C_DL_UNDERRUN, 1);
+
+  // later symbols play while the port stays blocked
+  s = sym_after(sym_after(sym_after(s)));
+  wait_played(s);
+  read_counters();
+  expect_counter(C_DL_UNDERRUN, 1);
+  expect_counter(C_RX_ACCEPT_U, 4 + 1);
+
+  // a reset forgets the held frame
+  @(negedge vif.clk);
+  tx_frame = null;
+  apply_reset();
+  wait_ready();
+  commit_ok(c);
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_DL_UNDERRUN, 0);
+endtask
+
+// Packets cut by the prefetch: a tail that comes after the play-out, and last
+// beats 6, 9, 8 and 5 cycles before the prefetch (lost and counted two cycles
+// after it, written, lost, and lost and counted in the prefetch cycle)
+task t_underrun_tail_late();
+  tb_cfg   c;
+  tb_sym   s;
+  tb_frame f;
+  int cw, cf, t0;
+  int last_ofs[4] = '{6, 9, 8, 5};
+  c = small_cfg(16, 2);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+
+  // tail held until the symbol has played
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  wait_tx_idle();
+  cw = cycle_at(s.w_ns) + 1;
+  cf = cycle_at(s.f_ns);
+  send_section(1, s, 1, 0, 16, 187, cw);
+  send(cplane(2, 0, s.label, 0, 0, 16, next_seq(2, 0)), cw);
+  f = uplane(0, s.label, 0, 0, 16, next_seq(1, 0));
+  f.pause_beat = 6;
+  f.pause_cycles = cycle_at(s.p_ns) + int'(c.k_res()) + 200 - cw;
+  send(f, cw);
+  wait_cycle(cf - 1);
+  expect_counter(C_DL_UNDERRUN, 0);
+  expect_counter(C_DL_UNDERRUN, 1);
+  wait_tx_idle();
+  wait_cycles(40);
+  expect_counter(C_DL_UNDERRUN, 1);
+
+  // four-beat packets whose last beat is held until last_ofs cycles before the prefetch
+  foreach (last_ofs[n]) begin
+    s = sym_after(sym_after(s));
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns) + 1;
+    cf = cycle_at(s.f_ns);
+    t0 = cycle_at(s.c_ns) - 12;
+    send_section(1, s, 1, 0, 16, 187, cw);
+    send(cplane(2, 0, s.label, 0, 4, 4, next_seq(2, 0)), cw);
+    f = uplane(0, s.label, 0, 4, 4, next_seq(1, 0));
+    f.pause_beat = 3;
+    f.pause_cycles = cf - last_ofs[n] - 3 - t0;
+    send(f, t0, 1);
+    if (n == 0) begin
+      // the first lost beat reaches the banks two cycles after the prefetch
+      wait_cycle(cf + 1);
+      expect_counter(C_DL_UNDERRUN, 1);
+      expect_counter(C_DL_UNDERRUN, 2);
+    end
+    if (n == 3) begin
+      wait_cycle(cf);
+      expect_counter(C_DL_UNDERRUN, 4);
+    end
+  end
+  wait_played(s);
+  read_counters();
+  expect_counter(C_DL_UNDERRUN, 4);
+  expect_counter(C_RX_ACCEPT_U, 14);
+endtask
+
+// ENABLE cleared with its abandon cycle in a play-out, on its last beat, just
+// after it, on the play-out instant, on the prefetch and just after it, and
+// while packets arrive. Then time steps on a last beat and just after it.
+task t_stop_during_playout();
+  tb_cfg c;
+  tb_sym s, t;
+  int a, cw, cp, cf, k;
+  int played[9] = '{1, 1, 2, 1, 1, 1, 1, 1, 2};
+  c = small_cfg(8, 4);
+  k = int'(c.k_res());
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+  commit_ok(c);
+  for (int n = 0; n < 9; n++) begin
+    enable_schedule();
+    s = sym(enable_q, enable_i);
+    t = sym_after(s);
+    wr(A_COUNTER + 4 * C_DL_PLAYED, 0);
+    cp = cycle_at(t.p_ns);
+    cf = cycle_at(t.f_ns);
+    if (n == 6) begin
+      // packets and descriptors around the abandon cycle
+      run_symbols(s, 1);
+      wait_cycle(cycle_at(t.w_ns) - 4);
+      wait_tx_idle();
+      cw = cycle_at(t.w_ns) + 1;
+      a  = cw + 200;
+      send(cplane(2, 0, t.label, 0, 0, 8, next_seq(2, 0)), cw);
+      send(uplane(0, t.label, 0, 0, 1, next_seq(1, 0)), a - 7, 1);
+      send(cplane(2, 1, t.label, 1, 0, 8, next_seq(2, 1)), a - 4, 1);
+      send(cplane(2, 2, t.label, 2, 0, 8, next_seq(2, 2)), a - 1, 1);
+      send(cplane(2, 3, t.label, 3, 0, 8, next_seq(2, 3)), a, 1);
+    end else begin
+      run_symbols(s, 2);
+      // a section without data, missing only when the prefetch comes before the stop
+      if (n == 4 || n == 5) send(cplane(2, 0, t.label, 1, 0, 8, next_seq(2, 0)), vif.cyc);
+      case (n)
+        0: a = cp + 40;
+        1: a = cp + k - 1;
+        2: a = cp + k;
+        3: a = cp;
+        4: a = cf;
+        5: a = cf + 1;
+        default: a = cp + k - 8 + n;
+      endcase
+    end
+    if (n < 7) begin
+      stop_schedule_at(a);
+    end else begin
+      wait_cycle(a - int'(TIME_LATENCY) - 2);
+      timeline_step(a - int'(TIME_LATENCY), block_time(a) + 700000);
+      wait_cycles(300);
+      stop_schedule_at(vif.cyc + 10);
+    end
+    wait_cycles(300);
+    expect_counter(C_DL_PLAYED, played[n]);
+    if (n == 4 || n == 5) expect_counter(C_DL_MISSING, n - 4);
+    if (n < 7) begin
+      logic [31:0] v;
+      reg_read(A_IRQ_STATUS, v);
+      if (v[2]) bench_error("IRQ_STATUS.TIME_STEP set by a cleared ENABLE");
+    end
+    read_counters();
+    wait_cycles(3400);
+  end
+  expect_counter(C_DL_UNDERRUN, 1);
+  expect_counter(C_TIME_STEPS, 2);
+endtask
+
+// One frame per probe in the cycles around an enable and around a time step,
+// and enables whose first symbol depends on the cycle of T_a
+task t_frames_while_aligning();
+  tb_cfg c;
+  tb_sym first, old, s, n2, skipped;
+  int w, a, early, late;
+  logic [31:0] st;
+  // probes after an enable in cycle w: offset, label (0 older, 1 first, 2 far ahead), late
+  int e_ofs[6] = '{1, 2, 64, ALIGN_CYCLES + 1, ALIGN_CYCLES + 2, ALIGN_CYCLES + 2};
+  int e_kind[6] = '{0, 0, 2, 0, 0, 1};
+  bit e_late[6] = '{0, 0, 0, 0, 1, 0};
+  // probes after a step in cycle A: offset, label (0 older, 1 first, 3 skipped), late
+  int s_ofs[6] = '{0, 64, ALIGN_CYCLES - 1, ALIGN_CYCLES, ALIGN_CYCLES, ALIGN_CYCLES};
+  int s_kind[6] = '{0, 3, 3, 3, 0, 1};
+  bit s_late[6] = '{0, 0, 0, 1, 1, 0};
+  c = small_cfg(8, 4);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000 + 1234);
+  apply_reset();
+  wait_ready();
+  commit_ok(c);
+  early = 0;
+  late  = 0;
+
+  foreach (e_ofs[n]) begin
+    longint unsigned q;
+    int unsigned i, label;
+    w = vif.cyc + 40 + n;
+    model.first_at_or_after(block_time(w + 1) + HOLDOFF_NS, c, q, i);
+    first = sym(q, i);
+    old   = sym_before(first);
+    label = (e_kind[n] == 0) ? old.label : (e_kind[n] == 1) ? first.label : first.label + 40;
+    send(cplane(2, 0, label & 16'hFFFF, 0, 0, 8, next_seq(2, 0)), w + e_ofs[n], 1);
+    ctrl_then_status(CTRL_ENABLE, w, st);
+    if (!st[0]) bench_error("STATUS.RUNNING low two cycles after ENABLE was set");
+    wait_cycles(ALIGN_CYCLES + 100);
+    if (e_late[n]) late++;
+    else early++;
+    expect_counter(C_RX_EARLY, early);
+    expect_counter(C_RX_LATE, late);
+    ctrl_then_status(0, vif.cyc + 10, st);
+    if (st[0]) bench_error("STATUS.RUNNING high two cycles after ENABLE was cleared");
+    wait_cycles(20);
+  end
+
+  // T_a is the block time of the cycle after the write, neither the write
+  // cycle nor the one after the next
+  for (int n = 0; n < 2; n++) begin
+    w = enable_edge(vif.cyc + 200, n == 0);
+    enable_at(w);
+    s = sym(enable_q, enable_i);
+    run_symbols(s, 2);
+    wait_played(s);
+    if (n == 0) stop_schedule_at(vif.cyc + 10);
+  end
+
+  foreach (s_ofs[n]) begin
+    int unsigned label;
+    n2 = sym(s.q + 6, 4);
+    skipped = sym_before(n2);
+    old = sym(n2.q - 2, 0);
+    label = (s_kind[n] == 0) ? old.label : (s_kind[n] == 1) ? n2.label : skipped.label;
+    a = vif.cyc + 40;
+    send(cplane(2, 1, label, 1, 0, 8, next_seq(2, 1)), a + s_ofs[n], 1);
+    wait_cycle(a - int'(TIME_LATENCY) - 2);
+    timeline_step(a - int'(TIME_LATENCY), n2.w_ns - HOLDOFF_NS - 2);
+    wait_cycles(ALIGN_CYCLES + 100);
+    if (s_late[n]) late++;
+    else early++;
+    expect_counter(C_RX_EARLY, early);
+    expect_counter(C_RX_LATE, late);
+    s = n2;
+  end
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+endtask
+
+// Abandons one to ten cycles after the first beat of a packet or a
+// descriptor, by time steps and by stops, one frame per abandon
+task t_abandon_near_first_beat();
+  tb_cfg c;
+  tb_sym s, n2;
+  int cw, a;
+  int unmatched, conflict, underrun, accept_u, accept_c, early;
+  // probe: kind (0 one-PRB packet, 1 eight-PRB packet, 2 descriptor), cycles
+  // from its first beat to the abandon, abandon by a stop
+  int kind[18] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 2, 2, 2, 2, 0, 2};
+  int gap_to[18] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 4, 5, 0, 1, 4, 5, 5, 0};
+  bit by_stop[18] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+  c = small_cfg(8, 4);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+  unmatched = 0;
+  conflict = 0;
+  underrun = 0;
+  accept_u = 8;
+  accept_c = 8;
+  early = 0;
+  foreach (kind[n]) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns) + 1;
+    a  = cw + 300;
+    if (kind[n] != 2) begin
+      send(cplane(2, 0, s.label, 0, 0, 8, next_seq(2, 0)), cw);
+      accept_c++;
+      send(uplane(0, s.label, 0, 0, kind[n] == 0 ? 1 : 8, next_seq(1, 0)), a - gap_to[n], 1);
+      if (gap_to[n] <= 4) unmatched++;
+      else begin
+        accept_u++;
+        // a beat reaching the banks in or after the abandon cycle is lost
+        if (kind[n] == 1 || a - gap_to[n] + 1 + 8 >= a) underrun++;
+      end
+    end else begin
+      send(cplane(2, 1, s.label, 1, 0, 8, next_seq(2, 1)), a - gap_to[n], 1);
+      if (gap_to[n] == 0) early++;
+      else if (gap_to[n] <= 4) conflict++;
+      else accept_c++;
+    end
+    if (by_stop[n]) begin
+      stop_schedule_at(a);
+      wait_cycles(3400);
+      enable_schedule();
+      n2 = sym(enable_q, enable_i);
+    end else begin
+      n2 = sym(s.q + 5, n % 14);
+      wait_cycle(a - int'(TIME_LATENCY) - 2);
+      timeline_step(a - int'(TIME_LATENCY), n2.w_ns - HOLDOFF_NS - 2);
+      wait_cycles(200);
+    end
+    $display("INFO %s probe %0d: kind %0d, abandon %0d cycles after the first beat%s", test_name,
+             n, kind[n], gap_to[n], by_stop[n] ? ", by a stop" : "");
+    expect_counter(C_RX_UNMATCHED, unmatched);
+    expect_counter(C_RX_CONFLICT, conflict);
+    expect_counter(C_DL_UNDERRUN, underrun);
+    expect_counter(C_RX_ACCEPT_U, accept_u);
+    expect_counter(C_RX_ACCEPT_C, accept_c);
+    expect_counter(C_RX_EARLY, early);
+    s = n2;
+  end
+  run_symbols(s, 2);
+  wait_played(s);
+  read_counters();
+endtask
+
+task add_dl_cover_names();
+  string names[] = '{
+      "slot_left_during_lookup",
+      "underrun_tail_not_taken",
+      "underrun_at_first_lost_beat",
+      "frame_while_aligning",
+      "late_frame_after_alignment",
+      "playout_stopped_by_enable",
+      "abort_on_last_beat"
+  };
+  foreach (names[n]) cover_names.push_back(names[n]);
+endtask
+
 task run_test(string name);
+  add_dl_cover_names();
   case (name)
     "top_reset_values": t_reset_values();
     "top_normal_cp": t_normal_cp();
@@ -1271,6 +1706,11 @@ task run_test(string name);
     "top_random_full": t_random_full();
     "top_random_steps_1", "top_random_steps_2": t_random_steps();
     "top_random_commits_1", "top_random_commits_2", "top_random_timing": t_random_commits();
-    default: bench_error($sformatf("unknown test %s", name));
+    "top_underrun_tail_never": t_underrun_tail_never();
+    "top_underrun_tail_late": t_underrun_tail_late();
+    "top_stop_during_playout": t_stop_during_playout();
+    "top_frames_while_aligning": t_frames_while_aligning();
+    "top_abandon_near_first_beat": t_abandon_near_first_beat();
+    default: run_ul_test(name);
   endcase
 endtask
