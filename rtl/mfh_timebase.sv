@@ -14,6 +14,7 @@ module mfh_timebase
     output logic        [SLOT_NUM_W-1:0] cfg_apply_slot_o,
     output logic                         running_o,
     output logic        [    TIME_W-1:0] block_time_o,
+    output logic        [    TIME_W-1:0] block_time_ahead_o,   // two cycles on
     output mfh_sym_ev_t                  ev_dl_open_o,
     output logic        [    TIME_W-1:0] ev_dl_open_start_o,
     output mfh_sym_ev_t                  ev_dl_close_o,
@@ -64,8 +65,9 @@ module mfh_timebase
     end
   end
 
-  assign block_time_o = time_q[NOW];
-  assign step_o       = step_q[NOW];
+  assign block_time_o       = time_q[NOW];
+  assign block_time_ahead_o = time_q[AHEAD_2];
+  assign step_o             = step_q[NOW];
 
   // SCHEDULE CONTROL
   // Decisions made in cycle y produce events seen in y + 1 for instants in

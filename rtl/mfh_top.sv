@@ -121,6 +121,7 @@ module mfh_top
   logic        [ SYM_W-1:0] next_open_symbol;
   logic                     next_open_valid;
   logic        [TIME_W-1:0] block_time;
+  logic        [TIME_W-1:0] block_time_ahead;
 
   mfh_timebase u_timebase (
       .clk_i              (clk_i),
@@ -135,6 +136,7 @@ module mfh_top
       .cfg_apply_slot_o   (cfg_apply_slot),
       .running_o          (tb_running),
       .block_time_o       (block_time),
+      .block_time_ahead_o (block_time_ahead),
       .ev_dl_open_o       (ev_dl_open),
       .ev_dl_open_start_o (ev_dl_open_start),
       .ev_dl_close_o      (ev_dl_close),
@@ -362,7 +364,7 @@ module mfh_top
       .dl_open_ok_i       (dl_alloc_ok),
       .ev_dl_open_start_i (ev_dl_open_start),
       .ev_abandon_i       (ev_abandon),
-      .block_time_i       (block_time),
+      .block_time_ahead_i (block_time_ahead),
       .cfg_active_i       (cfg_active),
       .st_req_i           (st_req),
       .st_rsp_o           (ul_st_rsp),

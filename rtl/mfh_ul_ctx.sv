@@ -10,7 +10,7 @@ module mfh_ul_ctx
     input logic                     dl_open_ok_i,
     input logic        [TIME_W-1:0] ev_dl_open_start_i,
     input logic                     ev_abandon_i,
-    input logic        [TIME_W-1:0] block_time_i,
+    input logic        [TIME_W-1:0] block_time_ahead_i,  // two cycles on
     input mfh_cfg_t                 cfg_active_i,
 
     // UL descriptors from the ingress
@@ -167,7 +167,7 @@ module mfh_ul_ctx
 
   always_comb begin
     for (int c = 0; c < UL_CONTEXTS; c++) begin
-      expiry_left[c] = block_time_i[DELTA_W-1:0] - expiry_q[c];
+      expiry_left[c] = block_time_ahead_i[DELTA_W-1:0] - expiry_q[c];
       reached[c]     = !expiry_left[c][DELTA_W-1];
     end
   end
@@ -472,7 +472,7 @@ module mfh_ul_ctx
   // The ring labels are not read. A slot reused after an incomplete symbol
   // keeps the label of its first allocation.
   logic unused_ring;
-  assign unused_ring = ^{slot_symbol_i, block_time_i[TIME_W-1:DELTA_W], st_req_i.slot,
+  assign unused_ring = ^{slot_symbol_i, block_time_ahead_i[TIME_W-1:DELTA_W], st_req_i.slot,
                          st_req_i.section[SECT_W-1:2]};
 
   // Only the deadline table of the active set is read here

@@ -23,6 +23,7 @@ module tb_ul_ctx;
   logic            [     TIME_W-1:0]                 ev_dl_open_start;
   logic                                              ev_abandon;
   logic            [     TIME_W-1:0]                 block_time;
+  logic            [     TIME_W-1:0]                 block_time_ahead;
   mfh_cfg_t                                          cfg_active;
   mfh_st_req_t                                       st_req;
   mfh_st_rsp_t                                       st_rsp;
@@ -82,7 +83,7 @@ module tb_ul_ctx;
       .dl_open_ok_i       (dl_open_ok),
       .ev_dl_open_start_i (ev_dl_open_start),
       .ev_abandon_i       (ev_abandon),
-      .block_time_i       (block_time),
+      .block_time_ahead_i (block_time_ahead),
       .cfg_active_i       (cfg_active),
       .st_req_i           (st_req),
       .st_rsp_o           (st_rsp),
@@ -282,6 +283,7 @@ module tb_ul_ctx;
   always @(posedge clk) begin
     time_ps    <= time_ps + 3125;
     block_time <= TIME_W'((time_ps + 3125) / 1000);
+    block_time_ahead <= TIME_W'((time_ps + 3 * 3125) / 1000);
   end
 
   initial begin
@@ -559,14 +561,15 @@ module tb_ul_ctx;
   `include "tests_ul_ctx.svh"
 
   initial begin
-    rst_n      = 1'b0;
-    time_ps    = 64'd1_000_000_000;
-    block_time = 64'd1_000_000;
-    cycle      = 0;
-    passed     = 0;
-    failed     = 0;
-    check_rsp  = 1'b1;
-    stop_watch = 1'b0;
+    rst_n            = 1'b0;
+    time_ps          = 64'd1_000_000_000;
+    block_time       = 64'd1_000_000;
+    block_time_ahead = 64'd1_000_006;
+    cycle            = 0;
+    passed           = 0;
+    failed           = 0;
+    check_rsp        = 1'b1;
+    stop_watch       = 1'b0;
     void'($urandom(SEED));
     idle_inputs();
     cfg_active = '0;
