@@ -20,6 +20,8 @@ module mfh_cfg_check
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
   localparam int unsigned LATE_MARGIN_BEATS = 16;
   localparam int unsigned CLEAR_MARGIN = BANK_DEPTH + 16;  // 3,328 cycles
+  localparam int unsigned MAX_PACER_RATE = 625;  // 100 Gb/s in 1/16 byte per cycle
+  localparam int unsigned CONTEXT_MARGIN_NS = 10;
 
   // CHECK CODES
   localparam logic [3:0] CODE_PASS = 4'd0;
@@ -34,6 +36,8 @@ module mfh_cfg_check
   localparam logic [3:0] CODE_CONTEXTS = 4'd9;
   localparam logic [3:0] CODE_DRAIN = 4'd10;
   localparam logic [3:0] CODE_PLAYOUT = 4'd11;
+  localparam logic [3:0] CODE_PACER = 4'd12;
+  localparam logic [3:0] CODE_TX_OPEN = 4'd13;
 
   // WIDTHS
   localparam int unsigned SUM_W = DELTA_W + 4;  // eighths of a ns and headroom
@@ -44,7 +48,7 @@ module mfh_cfg_check
   localparam int unsigned DIV_W = 16;
   localparam int unsigned INDEX_W = 5;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     CHK_IDLE,
     CHK_RANGE,
     CHK_ORDER,
@@ -74,6 +78,9 @@ module mfh_cfg_check
     CHK_PLAY_TERM,
     CHK_PLAY_SUM,
     CHK_PLAY,
+    CHK_OPEN_TERM,
+    CHK_OPEN_SUM,
+    CHK_OPEN,
     CHK_DONE
   } chk_state_e;
 
@@ -88,6 +95,7 @@ module mfh_cfg_check
   logic       [ TERM_W-1:0] term_q;
   logic       [  SUM_W-1:0] sum_q;
   logic       [DELTA_W-1:0] max_deadline_q;
+  logic       [DELTA_W-1:0] min_deadline_q;
 
   // Shortest distance to the symbol 1, 3 and 4 later
   localparam int unsigned SPANS = 3;
@@ -223,10 +231,12 @@ module mfh_cfg_check
   logic [SUM_W-1:0] late_x8;
   logic [SUM_W-1:0] lead_x8;
   logic [SUM_W-1:0] early_x8;
+  logic [SUM_W-1:0] open_x8;
 
   assign late_x8  = {1'b0, cfg_i.rx_late_ns, 3'b000};
   assign lead_x8  = {1'b0, cfg_i.prefetch_lead_ns, 3'b000};
   assign early_x8 = {1'b0, cfg_i.rx_early_ns, 3'b000};
+  assign open_x8  = {1'b0, cfg_i.ul_tx_open_ns, 3'b000};
 
   // Bytes of the largest U-plane frame, rounded up to whole beats
   logic [15:0] frame_round_up;
@@ -261,6 +271,9 @@ module mfh_cfg_check
         end else if (cfg_i.mtu < MTU_W'(MIN_MTU) || cfg_i.mtu > MTU_W'(MAX_MTU)) begin
           fail      = 1'b1;
           fail_code = CODE_MTU;
+        end else if (cfg_i.pacer_rate < 16'd1 || cfg_i.pacer_rate > 16'(MAX_PACER_RATE)) begin
+          fail      = 1'b1;
+          fail_code = CODE_PACER;
         end
       end
       CHK_ORDER: begin
@@ -323,6 +336,10 @@ module mfh_cfg_check
         fail      = sum_q > {tmin_q[SPAN_1], 3'b000};
         fail_code = CODE_PLAYOUT;
       end
+      CHK_OPEN: begin
+        fail      = sum_q > {1'b0, min_deadline_q, 3'b000};
+        fail_code = CODE_TX_OPEN;
+      end
       default: ;
     endcase
   end
@@ -339,6 +356,7 @@ module mfh_cfg_check
       term_q           <= '0;
       sum_q            <= '0;
       max_deadline_q   <= '0;
+      min_deadline_q   <= '0;
       span_q           <= '0;
       diff_q           <= '0;
       tmin_q           <= '0;
@@ -358,7 +376,7 @@ module mfh_cfg_check
       unique case (state_q)
         CHK_IDLE: ;
 
-        // Rules 1 to 5
+        // Rules 1 to 5 and 12
         CHK_RANGE: begin
           k_q     <= K_W'({cfg_i.prbs, 3'b000}) + K_W'({cfg_i.prbs, 2'b00});
           index_q <= '0;
@@ -419,6 +437,7 @@ module mfh_cfg_check
             if (index_q == INDEX_W'(SYMBOLS_PER_SLOT - 1)) begin
               index_q        <= '0;
               max_deadline_q <= '0;
+              min_deadline_q <= '1;
               state_q        <= CHK_DEADLINE;
             end
           end
@@ -426,6 +445,9 @@ module mfh_cfg_check
         CHK_DEADLINE: begin
           if (cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]] > max_deadline_q) begin
             max_deadline_q <= cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]];
+          end
+          if (cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]] < min_deadline_q) begin
+            min_deadline_q <= cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]];
           end
           index_q <= index_q + 1'b1;
           if (index_q == INDEX_W'(LAYERS - 1)) begin
@@ -456,7 +478,10 @@ module mfh_cfg_check
           sum_q   <= sum_q + SUM_W'(max_deadline_q);
           state_q <= CHK_CONTEXT_SUM;
         end
-        CHK_CONTEXT_SUM: state_q <= CHK_CONTEXTS;
+        CHK_CONTEXT_SUM: begin
+          sum_q   <= sum_q + SUM_W'(CONTEXT_MARGIN_NS);
+          state_q <= CHK_CONTEXTS;
+        end
         CHK_CONTEXTS: state_q <= CHK_PACKETS;
 
         // Rule 10
@@ -508,7 +533,18 @@ module mfh_cfg_check
           state_q <= CHK_PLAY_SUM;
         end
         CHK_PLAY_SUM: state_q <= CHK_PLAY;
-        CHK_PLAY: state_q <= CHK_DONE;
+        CHK_PLAY: state_q <= CHK_OPEN_TERM;
+
+        // Rule 13
+        CHK_OPEN_TERM: begin
+          term_q  <= times_cycle_eighths(TERM_W'(beats_q) + TERM_W'(UL_START_LAT - 1));
+          state_q <= CHK_OPEN_SUM;
+        end
+        CHK_OPEN_SUM: begin
+          sum_q   <= open_x8 + SUM_W'(term_q);
+          state_q <= CHK_OPEN;
+        end
+        CHK_OPEN: state_q <= CHK_DONE;
 
         CHK_DONE: state_q <= CHK_IDLE;
         default:  state_q <= CHK_IDLE;
@@ -522,7 +558,7 @@ module mfh_cfg_check
 
   // Fields that no rule reads
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.ethertype, cfg_i.dst_mac, cfg_i.src_mac, cfg_i.ul_tx_open_ns};
+  assign unused_cfg = ^{cfg_i.ethertype, cfg_i.dst_mac, cfg_i.src_mac};
 
   // The shared units run only while the sequencer waits on them
   `MFH_ASSERT(
@@ -537,5 +573,7 @@ module mfh_cfg_check
   `MFH_ASSERT_NEVER(a_check_mul_overlap, mul_start && mul_busy_q, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_check_div_overlap, div_start && div_busy_q, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(a_check_div_zero, div_start && div_divisor == '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(a_check_rate_zero, state_q == CHK_MUL_OVERHEAD && cfg_i.pacer_rate == '0,
+                    clk_i, rst_ni)
 
 endmodule

@@ -131,9 +131,11 @@ enum mfh_check_code {
   MFH_CHECK_RX_LATE     = 6,  /* RX_LATE shorter than one largest frame */
   MFH_CHECK_RX_EARLY    = 7,  /* RX_EARLY at or below RX_LATE */
   MFH_CHECK_DL_SLOTS    = 8,  /* window opens before a DL slot is cleared */
-  MFH_CHECK_UL_CONTEXTS = 9,  /* more than four UL contexts */
+  MFH_CHECK_UL_CONTEXTS = 9,  /* more than four UL contexts, 10 ns margin */
   MFH_CHECK_UL_DRAIN    = 10, /* full UL symbol drains slower than a symbol */
-  MFH_CHECK_PLAYOUT     = 11  /* play-out plus prefetch longer than a symbol */
+  MFH_CHECK_PLAYOUT     = 11, /* play-out plus prefetch longer than a symbol */
+  MFH_CHECK_PACER_RATE  = 12, /* PACER_RATE outside 1 to 625, checked before 4 */
+  MFH_CHECK_UL_TX_OPEN  = 13  /* largest packet cannot start before a deadline */
 };
 
 #endif

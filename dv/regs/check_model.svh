@@ -29,6 +29,9 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   longint unsigned rate;
   longint unsigned overhead;
   longint unsigned max_deadline;
+  longint unsigned min_deadline;
+  longint unsigned tx_open;
+  longint unsigned start_ns;
   int unsigned     beats;
   longint unsigned k;
   longint unsigned packets;
@@ -46,15 +49,19 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   mtu      = s[8'h18][13:0];
   rate     = s[8'h34][15:0];
   overhead = s[8'h38][7:0];
+  tx_open  = s[8'h30];
   max_deadline = 0;
+  min_deadline = 64'hFFFF_FFFF;
   for (int unsigned i = 0; i < 16; i++) begin
     if (s[8'h80 + 4 * i] > max_deadline) max_deadline = s[8'h80 + 4 * i];
+    if (s[8'h80 + 4 * i] < min_deadline) min_deadline = s[8'h80 + 4 * i];
   end
   max_pkt_prbs = 0;
 
   if (layers < 1 || layers > 16) return 1;
   if (prbs < 1 || prbs > 275) return 2;
   if (mtu < 66 || mtu > 9000) return 3;
+  if (rate < 1 || rate > 625) return 12;
   for (int unsigned i = 0; i < 13; i++) begin
     if (s[8'h40 + 4 * i] >= s[8'h40 + 4 * (i + 1)]) return 4;
   end
@@ -66,12 +73,15 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   if (early <= late) return 7;
   k = 12 * prbs;
   if (real'(early) > real'(shortest_span(s, 3)) - real'(k + 3328) * cycle_ns) return 8;
-  if (early + advance + max_deadline >= shortest_span(s, 4)) return 9;
+  if (early + advance + max_deadline + 10 >= shortest_span(s, 4)) return 9;
   packets = layers * ((prbs + max_pkt_prbs - 1) / max_pkt_prbs);
   bytes   = layers * prbs * 48 + packets * (32 + overhead);
   // 16 x bytes / rate x 25/8 > Tmin(1), kept in integers so the boundary is exact
   if (16 * bytes * 25 > 8 * shortest_span(s, 1) * rate) return 10;
   if (real'(k) * cycle_ns + real'(lead) > real'(shortest_span(s, 1))) return 11;
+  // UL_START_LAT is 8 cycles, and (7 + beats) x 3.125 ns is rounded up in eighths
+  start_ns = (25 * (7 + longint'(beats)) + 7) / 8;
+  if (tx_open + start_ns > min_deadline) return 13;
   return 0;
 endfunction
 

@@ -249,6 +249,14 @@ task automatic test_check_codes();
   s = base; s[8'h18] = 65; check_code(s, 3, "MTU 65");
   s = base; s[8'h18] = 9001; check_code(s, 3, "MTU 9001");
   s = base; s[8'h00] = 32'h0001_0113; s[8'h18] = 66; check_code(s, 0, "MTU 66");
+
+  // Rule 12 sits with the range rules, after rule 3 and before rule 4
+  s = base; s[8'h34] = 0; check_code(s, 12, "pacer rate 0");
+  s = base; s[8'h34] = 626; check_code(s, 12, "pacer rate 626");
+  s = base; s[8'h34] = 625; check_code(s, 0, "pacer rate 625");
+  s = base; s[8'h00] = 32'h0001_0001; s[8'h34] = 1; check_code(s, 0, "pacer rate 1, one PRB");
+  s = base; s[8'h34] = 0; s[8'h44] = 0; check_code(s, 12, "pacer rate 0 and equal offsets");
+  s = base; s[8'h34] = 0; s[8'h18] = 65; check_code(s, 3, "pacer rate 0 and MTU 65");
   s = base; s[8'h44] = 0; check_code(s, 4, "equal offsets");
   s = base; s[8'h74] = 500000; check_code(s, 4, "last offset at the period");
   s = base; s[8'h14] = 39; check_code(s, 5, "lead 39");
@@ -264,9 +272,10 @@ task automatic test_check_codes();
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
   check_code(s, 0, "early 86318");
 
-  // Rule 9: Tmin(4) = 142708
-  s = base; s[8'h9C] = 67708; check_code(s, 9, "deadline 67708");
-  s = base; s[8'h9C] = 67707; check_code(s, 0, "deadline 67707");
+  // Rule 9: Tmin(4) = 142708, limit 142708 - 75000 - 10
+  s = base; s[8'h9C] = 67707; check_code(s, 9, "deadline 67707, inside the margin");
+  s = base; s[8'h9C] = 67698; check_code(s, 9, "deadline 67698");
+  s = base; s[8'h9C] = 67697; check_code(s, 0, "deadline 67697");
 
   // Rule 10: a full symbol drains in 17039.36 ns at 100 Gb/s
   s = base; even_offsets(s, 17039); s[8'h0C] = 20000;
@@ -274,7 +283,7 @@ task automatic test_check_codes();
   check_code(s, 10, "drain spacing 17039");
   even_offsets(s, 17040);
   check_code(s, 0, "drain spacing 17040");
-  s = base; s[8'h34] = 0; check_code(s, 10, "pacer rate 0");
+  s = base; s[8'h34] = 1; check_code(s, 10, "pacer rate 1");
 
   // Rule 11: K x 3.125 + 50 = 10362.5 ns, one layer so that rule 10 holds
   s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10362); s[8'h0C] = 10000;
@@ -284,6 +293,22 @@ task automatic test_check_codes();
   for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10363;
   check_code(s, 0, "play-out spacing 10363");
 
+  // Rule 13: 141 beats take 462.5 ns, so UL_TX_OPEN may be at most 50000 - 463
+  s = base; s[8'h30] = 49538; check_code(s, 13, "open 49538");
+  s = base; s[8'h30] = 49537; check_code(s, 0, "open 49537");
+  // 137 beats at MTU 8706 start in exactly 450 ns
+  s = base; s[8'h18] = 8706; s[8'h30] = 49551; check_code(s, 13, "open 49551 at 137 beats");
+  s = base; s[8'h18] = 8706; s[8'h30] = 49550; check_code(s, 0, "open 49550 at 137 beats");
+  // The smallest deadline decides, also on a stream above the layer count
+  s = base; s[8'h00] = 32'h0004_0113; s[8'h30] = 20000; s[8'hB0] = 20462;
+  check_code(s, 13, "deadline 20462 on stream 12");
+  s[8'hB0] = 20463; check_code(s, 0, "deadline 20463 on stream 12");
+  // Rule 11 comes first
+  s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10362); s[8'h0C] = 10000;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
+  s[8'h30] = 9600; check_code(s, 11, "play-out and open both fail");
+  even_offsets(s, 10363); check_code(s, 13, "open 9600 at deadline 10000");
+
   // Exactly at a limit, where the limit is a whole ns
   s = base; s[8'h18] = 8658; s[8'h10] = 524; check_code(s, 6, "late 524 at 136 beats");
   s = base; s[8'h18] = 8658; s[8'h10] = 525; check_code(s, 0, "late 525 at 136 beats");
@@ -291,10 +316,10 @@ task automatic test_check_codes();
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
   s[8'h0C] = 86357; check_code(s, 8, "early 86357 at 274 PRBs");
   s[8'h0C] = 86356; check_code(s, 0, "early 86356 at 274 PRBs");
-  s = base; s[8'h34] = 640; s[8'h0C] = 20000;
+  s = base; s[8'h34] = 520; s[8'h0C] = 20000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 20000;
-  even_offsets(s, 16639); check_code(s, 10, "drain spacing 16639 at rate 640");
-  even_offsets(s, 16640); check_code(s, 0, "drain spacing 16640 at rate 640");
+  even_offsets(s, 20479); check_code(s, 10, "drain spacing 20479 at rate 520");
+  even_offsets(s, 20480); check_code(s, 0, "drain spacing 20480 at rate 520");
   s = base; s[8'h00] = 32'h0001_0112; s[8'h0C] = 10000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
   even_offsets(s, 10324); check_code(s, 11, "play-out spacing 10324 at 274 PRBs");
@@ -311,7 +336,7 @@ endtask
 task automatic test_check_random();
   set_t        s;
   int unsigned mpp;
-  int unsigned codes_seen[12];
+  int unsigned codes_seen[14];
   int unsigned reached;
   reached = 0;
   foreach (codes_seen[c]) codes_seen[c] = 0;
@@ -328,7 +353,8 @@ task automatic test_check_random();
     s[8'h10] = $urandom_range(400, 3000);
     s[8'h0C] = $urandom_range(1000, 3 * spacing);
     s[8'h08] = $urandom_range(0, 20000);
-    s[8'h34] = $urandom_range(0, 1000);
+    s[8'h34] = $urandom_range(0, 700);
+    s[8'h30] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2 * spacing) : 0;
     s[8'h38] = $urandom_range(0, 255);
     for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = $urandom_range(0, 2 * spacing);
     check_code(s, 99, $sformatf("random set %0d", n));

@@ -221,6 +221,33 @@ task automatic test_expiry_exact_cycle();
   end_test("ul_ctx_expiry_exact_cycle");
 endtask
 
+// A deadline table raised after allocation leaves E(n) where it was
+task automatic test_expiry_fixed_at_alloc();
+  longint unsigned expiry;
+  mfh_cfg_t        bench_cfg;
+  begin_test();
+  bench_cfg = cfg_active;
+  expiry = now_ns() + 600 + DEADLINE_NS;
+  open_symbol(16'd53, 2, now_ns() + 600);
+  if (find_ctx(16'd53) < 0) note_error("no context for symbol 53");
+  for (int s = 0; s < LAYERS; s++) cfg_active.ul_deadline_ns[s] = DELTA_W'(3 * DEADLINE_NS);
+
+  while (block_time + 20 < expiry) step();
+  if (find_ctx(16'd53) < 0) note_error($sformatf("context gone before E = %0d", expiry));
+  while (block_time < expiry) step();
+  if (find_ctx(16'd53) >= 0) begin
+    note_error($sformatf(
+               "context live in the cycle block time %0d reaches the old E = %0d", block_time,
+               expiry));
+  end
+  step(4);
+  if (find_ctx(16'd53) >= 0) note_error("context never expired");
+  expect_counts(0, 0, 0);
+
+  cfg_active = bench_cfg;
+  end_test("ul_ctx_expiry_fixed_at_alloc");
+endtask
+
 // Expiry while the symbol fills: the rest is dropped and the next symbol
 // reuses the slot
 task automatic test_expiry_mid_fill();
@@ -765,6 +792,7 @@ task automatic run_tests();
   test_no_context();
   test_expiry();
   test_expiry_exact_cycle();
+  test_expiry_fixed_at_alloc();
   test_expiry_mid_fill();
   test_abandon_mid_fill();
   test_conflict();
