@@ -6,13 +6,15 @@ concrete failing cases: operations meeting on the same state, full queues,
 errors and resets in mid-operation, and a recomputation of the budgets. Each
 fault below was shown with such a case and is fixed in the architecture and
 in the interface specification. Rows A1 to A9 come from the first round and
-rows B1 to B6 from a second round on the plan.
+rows B1 to B6 from a second round on the plan, and rows C1 to C9 from a review of the uplink plan and its specification.
 
 The last column names the test or run that covers the case. Tests named
 ``top_*`` are top-level tests in ``dv/tb``, tests named ``playout_*`` are unit
 tests of the play-out (``make test-playout``), ``ctb_*`` are unit tests of
 the corner-turn buffer (``make test-ctb``), ``regs_check_codes`` is a unit
-test of the registers (``make test-timebase``), ``make formal-playout`` is the
+test of the registers (``make test-timebase``), ``egress_*`` and ``ul_ctx_*``
+are unit tests of the egress framer (``make test-egress``) and the UL
+contexts (``make test-ul-ctx``), ``make formal-playout`` is the
 bounded proof of the play-out timing, and ``make model`` runs the slot ring
 models described in ``models.rst``. Every test named here passes in
 ``make test``.
@@ -66,7 +68,7 @@ models described in ``models.rst``. Every test named here passes in
      - high
      - A context expires at S(n) plus the largest UL deadline, and its
        unsent sections count as UL late.
-     - not yet run (uplink not built)
+     - ``top_ul_expiry``, ``top_ul_short_long``
    * - A6
      - A packet dropped one cycle after its window closed was dropped before
        its sequence number was seen, so the next packet, on time, looked out
@@ -92,7 +94,8 @@ models described in ``models.rst``. Every test named here passes in
      - medium
      - A packet starts only when the bucket holds its whole charge, and the
        cap is one largest packet's charge.
-     - not yet run (uplink not built)
+     - ``top_ul_pacer_mtu1500``, ``top_ul_pacer_mtu9000``, and the 1 us
+       window check and the model's bucket check in every UL test
    * - A9
      - The check allowed K up to the shortest symbol period, but the next
        prefetch starts PREFETCH_LEAD before its instant while the previous
@@ -123,8 +126,9 @@ models described in ``models.rst``. Every test named here passes in
      - high
      - A packet starts only if it can finish by its deadline, and a frame
        whose slot is released finishes with zero payload and tuser set.
-     - ``make model`` (``ul_ring``), otherwise not yet run (uplink not
-       built)
+     - ``top_ul_overrun_killed``, ``top_ul_release_under_stalled_frame``,
+       ``top_ul_step_midframe``, ``top_ul_deadline_late``, ``make model``
+       (``ul_ring``)
    * - B4
      - Shadow writes made after the configuration check could make an
        unchecked set active.
@@ -148,3 +152,75 @@ models described in ``models.rst``. Every test named here passes in
      - A duplicate is at most 64 behind. Anything else unequal is out of
        sequence and resynchronizes.
      - ``top_seq_restart``
+   * - C1
+     - The UL expiry and deadlines read the active set. A commit that
+       lengthened UL_DEADLINE while four symbols held contexts moved their
+       expiry past the window open of the symbols four later, which then got
+       no context although both sets passed rule 9.
+     - medium
+     - The expiry instant is fixed when the context is allocated, from the
+       table active then.
+     - ``ul_ctx_expiry_fixed_at_alloc``, ``ul_ctx_expiry_exact_cycle``
+   * - C2
+     - Rule 10 divides by PACER_RATE, which had no range check. A rate above
+       line rate passed sets that drain slower than the line, and a zero rate
+       was never refused.
+     - medium
+     - Rule 12 refuses PACER_RATE outside 1 to 625, ahead of rule 10.
+     - ``regs_check_codes``
+   * - C3
+     - Rule 10 counts one section per stream. Four sections per stream at
+       MTU 1,500 need 192 packets, not 160, and a set that passes can fall
+       behind.
+     - low
+     - None in hardware, because the check sees only the registers and not
+       the descriptors. The rule's assumption is stated in the check table.
+     - not applicable
+   * - C4
+     - Nothing related UL_TX_OPEN to UL_DEADLINE. With UL_TX_OPEN above a
+       deadline no packet of that stream could ever start, and every section
+       counted as late.
+     - medium
+     - Rule 13 refuses a UL_TX_OPEN that leaves a largest packet no start
+       before the smallest deadline.
+     - ``regs_check_codes``
+   * - C5
+     - Rule 9 had no margin. An expiry and the window open of the symbol
+       four later could fall in one cycle, and the outcome was undefined.
+     - low
+     - Rule 9 keeps a margin of 10 ns, and a context freed in the cycle a
+       window opens is not given to it.
+     - ``regs_check_codes``
+   * - C6
+     - An overrun released a slot after a frame's last read was issued but
+       before the read reached the banks. The read was discarded, yet the
+       frame left as a good frame with a zero last beat.
+     - medium
+     - A frame counts as killed until its last read has reached the banks,
+       and a read discarded there kills it.
+     - ``egress_discard_after_last_read`` (unit), ``top_ul_overrun_killed``
+   * - C7
+     - ``busy`` was required only until a frame's last read. In the cycle
+       after the start of a symbol's last packet nothing held the context,
+       which could drain and kill that packet.
+     - medium
+     - The egress holds ``busy`` from the start cycle, combined with the
+       scheduler's own until the start.
+     - ``make test-egress`` (busy checked in every cycle)
+   * - C8
+     - After the MAC held tready low long enough for the bucket to refill,
+       the frame already started and the next one reached the port within
+       1 us, two packets over rate on the wire.
+     - low
+     - None in the pacer, because the bunching comes from the MAC's own
+       backpressure. The bound is stated for packet starts.
+     - ``top_ul_pacer_mtu1500`` (window check on starts)
+   * - C9
+     - A bucket capped at exactly one largest charge threw away the part of
+       each cycle's gain that overshot the cap. Back-to-back 1,500-byte
+       packets lost half a cycle's rate each, and a full symbol took 5,710
+       cycles against 5,677.
+     - medium
+     - A start may spend the gain of its own cycle. The window bound is
+       unchanged, because the cap still holds one largest charge.
+     - ``top_ul_full_mtu1500``

@@ -783,8 +783,8 @@ started, and can then see more on its own port in a window.
 Egress frames
 ~~~~~~~~~~~~~
 
-The framer writes ``MAC_DA``, ``MAC_SA`` and ``ETHERTYPE`` of the active set,
-message type 0x04, the stream, the symbol number, the section id, the
+The framer writes ``MAC_DA``, ``MAC_SA`` and ``ETHERTYPE`` of the set active in
+the packet's start cycle, message type 0x04, the stream, the symbol number, the section id, the
 packet's own start PRB and PRB count, a sequence number and zero reserved
 bytes. Each stream has its own 16-bit sequence, 0 after reset, which rises
 by one for every frame of the stream, killed frames included, and wraps.
@@ -795,9 +795,12 @@ repeated. ``m_axis_tkeep_o`` is all ones except on the last beat, where it
 covers the frame's last bytes from byte 0.
 
 A frame is killed when its slot is released before the frame's last buffer
-read, that is by an overrun, by its context's expiry, by a time step or by a
-cleared ``CTRL.ENABLE``. It is killed from the cycle of the release, and a
-frame that starts in that cycle is killed at once. A killed frame keeps its
+read has reached the banks, two cycles after the read is issued. The release
+may come from an overrun, from its context's expiry, from a time step or from
+a cleared ``CTRL.ENABLE``. The frame is killed from the cycle of the release,
+and a frame that starts in that cycle is killed at once. A drained slot is
+released only after its last read has reached the banks, so draining never
+kills a frame. A killed frame keeps its
 header, length and sequence number, reads nothing more from the buffer, and
 ends with ``m_axis_tuser_o`` set on its last beat. Each of its payload beats
 carries either its own data or zero. Killed frames count in ``UL_KILLED``,
@@ -1081,7 +1084,9 @@ The check refuses the first failing rule in this table. All times are ns, a
 cycle is 3.125 ns, ``K = 12 x PRBS``, ``Tmin(j)`` is the shortest distance
 from a symbol start to the start of the symbol ``j`` symbols later (offsets
 taken cyclically with the slot period), and ``beats = ceil((32 + 48 x
-max_pkt_prbs) / 64)``.
+max_pkt_prbs) / 64)``. The rows are in check order. Code 12 is checked with
+the range rules, ahead of code 10, so code 10 never sees a zero
+``PACER_RATE``.
 
 .. list-table:: Check codes
    :header-rows: 1
@@ -1094,6 +1099,8 @@ max_pkt_prbs) / 64)``.
      - PRBS outside 1 to 275
    * - 3
      - MTU outside 66 to 9,000
+   * - 12
+     - PACER_RATE outside 1 to 625 (100 Gb/s)
    * - 4
      - offsets not strictly increasing, or the last at or past SLOT_PERIOD
    * - 5
@@ -1106,14 +1113,21 @@ max_pkt_prbs) / 64)``.
      - ``W(n + 3)`` before ``P(n) + (K + 3,312 + 16) x 3.125``, that is
        ``RX_EARLY > Tmin(3) - (K + 3,328) x 3.125``
    * - 9
-     - more than four UL contexts, that is ``RX_EARLY + PLAYOUT_ADVANCE +
-       max UL_DEADLINE >= Tmin(4)``
+     - more than four UL contexts, or an expiry less than 10 ns ahead of the
+       window open four symbols later, that is ``RX_EARLY + PLAYOUT_ADVANCE +
+       max UL_DEADLINE + 10 >= Tmin(4)``. The margin keeps an expiry out of
+       that window's open cycle, because a context freed there is not given
+       to the window.
    * - 10
      - a full UL symbol drains slower than the shortest symbol,
        ``16 x (L x PRBS x 48 + packets x (32 + PACER_OVERHEAD)) / PACER_RATE x
        3.125 > Tmin(1)`` with ``packets = L x ceil(PRBS / max_pkt_prbs)``
    * - 11
      - ``K x 3.125 + PREFETCH_LEAD > Tmin(1)``
+   * - 13
+     - a largest packet of some stream can never start before its deadline,
+       ``UL_TX_OPEN + ceil((UL_START_LAT + beats - 1) x 3.125) > min
+       UL_DEADLINE``
 
 Concurrent requests
 -------------------

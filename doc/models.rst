@@ -180,10 +180,10 @@ it stands, and each case is a test.
      - The K-th column is still in the write pipeline when the slot turns
        FULL, so the bank multiplexer discards it, and the first frame
        carries an old column.
-     - not yet run (uplink not built)
+     - ``top_ul_full_after_last_column``
    * - UL, a frame is killed only by the CTB's read discard
      - A frame waits with tready low. Its context expires, and the combiner
        fills the slot with a later symbol before the frame's next read. The
        read finds a FULL slot and the frame ends as a good frame carrying
        the later symbol's column.
-     - not yet run (uplink not built)
+     - ``top_ul_release_under_stalled_frame``

@@ -39,10 +39,21 @@ Testbench
    * - precoder sink
      - Records the precoder port in every cycle, valid or not.
    * - combiner
-     - Idle. ``comb_ready_o`` must stay 0 while the uplink is not built.
+     - Sends queued symbols one column beat per cycle, ``K`` beats of the
+       symbol's own snapshot or as many as a test asks (short and long
+       symbols), with or without a first beat, also for symbol numbers that
+       were never scheduled, and on an exact cycle such as the first cycle
+       after reset. Lane ``l`` of column ``k`` of symbol ``n`` holds a value
+       made of ``n``, ``l`` and ``k`` that no other RE shares. Between beats
+       the symbol number and the data are random, so the block must ignore
+       them.
    * - MAC transmit sink
-     - Toggles ``m_axis_tready_i`` at random and expects no frame while the
-       uplink is not built.
+     - Drives ``m_axis_tready_i`` high in every cycle, at random per beat, or
+       in bursts with low stretches of 50 to 500 cycles, and a test can hold
+       it low. It checks the AXI4-Stream rules (a beat offered is held with
+       its data, ``tkeep``, ``tlast`` and ``tuser`` until taken), logs every
+       frame with the cycle its first beat was offered and the cycle its last
+       beat was taken, and runs the pacer window check below.
 
 The reference model (``mfh_top_tb_model_pkg.sv``) keeps block time as
 ``time_ns_i`` six cycles back, and builds the symbol schedule from the slot
@@ -55,6 +66,71 @@ section table of each symbol. Accepted rows are written into a per-symbol
 copy of the slot, so the model predicts every RE of every layer of every
 beat, and every counter with the window in which it may move.
 
+The model follows the cycles the specification gives for starting and
+stopping the schedule and for a slot that leaves RECEIVING under traffic.
+
+- An enable written in APB access cycle ``w`` aligns at the block time of
+  ``w + 1`` and runs from ``w + 2``. A cleared ``ENABLE`` abandons in
+  ``w + 2`` as a time step does, without counting a step. Every alignment
+  lasts 256 cycles, and a frame without an open window during it is early.
+- Each row write reaches the slot 8 cycles after its beat was taken, and
+  only while the slot is RECEIVING. When the slot leaves, the model counts
+  each packet that loses a beat once in ``DL_UNDERRUN``, in the leaving
+  cycle or in the cycle of its first lost beat, as the specification
+  states. A held tail counts whether it comes or not.
+- A frame whose slot leaves 1 to 4 cycles after its first beat keeps the
+  outcome of checks 1 to 4, and if it reaches the section table it becomes
+  unmatched (U-plane) or a conflict (DL C-plane) and writes nothing.
+
+The uplink model (``mfh_top_tb_ul_model_pkg.sv``) runs in step with the
+downlink model and takes the symbol schedule, block time and active set from
+it. It gives each symbol that gets a DL slot one of four UL contexts, stores
+or refuses each UL descriptor that passes checks 1 to 4 (and recounts the
+outcome the downlink model gave), and follows the combiner port column by
+column: the slot ring, completion, short, long and context-less symbols,
+overruns and expiry. Every frame on the transmit port is checked against it:
+
+- the header (addresses and EtherType of the active set, type 0x04, stream,
+  symbol, section, start PRB and count of the section's next packet at the
+  MTU's packet limit, per-stream sequence, reserved bytes zero), the payload
+  of every beat from the combiner's columns, ``tkeep``, ``tlast`` and
+  ``tuser``,
+- the start rules: a packet starts after its symbol completed and no earlier
+  than ``S(n) + UL_TX_OPEN``, can finish by its deadline, and does not start
+  after its context was freed. The start cycle is the first offer minus 8,
+  as the specification gives it with ``m_axis_tready_i`` high. A stalled
+  port holds frames that have already started, so a start ``t`` earlier than
+  that is allowed when the port stalled in some cycle between ``t`` and the
+  offer and the extra delay is at most twice those stalled cycles plus 8.
+  Every rule is checked for all starts in that range,
+- earliest deadline first. A frame is an error when another class with an
+  earlier deadline (ties to the older symbol, then the lower stream) had
+  been eligible for 16 cycles before the earliest possible start and still
+  had a section whose next packet could finish in time. Sections of the
+  frame's own class that it skipped must have been too late to finish. Order
+  is not checked in the 16 cycles after a set with another deadline table
+  became active,
+- sections counted at a free: when an overrun or an expiry frees a context,
+  frames of its sections that started before may still be held by a stalled
+  port. The model accepts them when their start can lie before the free, and
+  counts a section only if it still has a packet that never started, once
+  the port has had time to show the held frames,
+- killed frames: ``tuser`` only after the frame's context was freed, and
+  each payload beat either its own data or zero, with the header intact. A
+  frame whose context was freed before it could have started must not end
+  as a good frame,
+- the pacer bucket: from reset, and again after an idle gap that fills it,
+  the model follows the bucket through every start it knows to the cycle and
+  requires ``b(t) + PACER_RATE`` to hold the packet's charge in its start
+  cycle ``t``,
+- the UL counters: ``UL_INCOMPLETE``, ``UL_LATE``, ``UL_OVERRUN``,
+  ``UL_PACKETS``, ``UL_BYTES`` and ``UL_KILLED``. A section that is pending
+  when an overrun drops its symbol, but could no longer finish by its
+  deadline, may already have been dropped as late, so it is allowed in
+  either counter. A symbol whose remaining sections all became too late is
+  taken as drained once the scheduler has had time to reach them (400
+  cycles, one pacer refill and twice the stall cycles since).
+
 Two rules keep the model independent of the design's internal latencies.
 
 - The model runs 16,384 cycles behind the block. A commit under a running
@@ -63,10 +139,10 @@ Two rules keep the model independent of the design's internal latencies.
   register names. The EtherType and MTU of the format check are not part of
   a symbol's snapshot, so the model switches them in the cycle ``BUSY`` was
   seen falling, which can be several symbols before that boundary.
-- Where the specification leaves a cycle open (when the timebase sees
-  ``ENABLE``, when a cleared slot turns FREE within its 16-cycle margin, how
-  long a row write waits in the ingress delay line), the tests keep their
-  stimulus out of that range. If a test lands in it anyway, the model reports
+- Where the specification leaves a cycle open (when a cleared slot turns
+  FREE within its 16-cycle margin, and whether a UL descriptor whose slot
+  leaves 1 to 4 cycles after its first beat is stored or refused), the tests
+  keep their stimulus out of that range. If a test lands in it anyway, the model reports
   undecided stimulus and the test fails, so the case is never checked
   silently against a guess.
 
@@ -79,10 +155,21 @@ The bench checks:
   play-out instant, computed from the symbol number and the committed offset
   table. The model comparison covers the other direction, a first beat that
   is missing or late.
-- all 19 counters through APB at the end of every test and at checkpoints,
+- all 21 counters through APB at the end of every test and at checkpoints,
   and in directed tests the values the test itself intends
 - the port states in reset and after it, that sidebands and ``irq_o`` are
   never unknown, and every RTL assertion (``--assert``)
+- the pacer window over every test: the bytes of frames whose first beat was
+  offered in any 320 cycles (1 us), each with ``PACER_OVERHEAD`` added, are
+  at most ``PACER_RATE x 320 / 16`` plus one largest packet. The check uses
+  the offer cycle, which is the start plus 8 while ``m_axis_tready_i`` is
+  high. A stalled MAC holds a started frame back and then lets it go with
+  the next, so a window that begins within 600 cycles after a stalled beat
+  is allowed two more largest packets and 16 more beats with their
+  overhead, which is what the egress pipeline can hold back. The UL tests
+  print the fullest
+  window as a share of the limit, and the pacer tests require it above 70%
+  with ``m_axis_tready_i`` high, so the check meets full windows
 - stall cycles (``s_axis_tready_o`` low with ``tvalid`` high outside reset)
   and play-out gaps, which must both be zero. Each test prints them with the
   number of first beats checked and the slots of each offset table in which
@@ -130,7 +217,9 @@ counterexamples.
    * - ``top_layers_1_to_16``
      - Each layer count from 1 to 16 committed while stopped, two symbols of
        traffic each, beat every clock and random gaps alternately. Checks
-       ``APPLIED_SLOT`` after every enable.
+       ``APPLIED_SLOT`` after every enable. ``ENABLE`` is cleared 40 cycles
+       after the second play-out, wherever the later symbols are then.
+       Passes.
      - requirement 1, layer counts
    * - ``top_rotation_all``
      - 16 layers, sections starting at PRBs 0 to 3 modulo 4 (every row start
@@ -192,7 +281,9 @@ counterexamples.
    * - ``top_ctrl_enable_commit``
      - One CTRL write clearing ENABLE and setting COMMIT (the schedule stops,
        then the set applies at once), and one setting both (the enable comes
-       first, the set applies at a later slot boundary).
+       first, the set applies at a later slot boundary). The first write
+       comes right after the third play-out, whatever the schedule is doing.
+       Passes.
      - concurrent requests, registers
    * - ``top_descriptor_burst``
      - 64 descriptors in 64 consecutive cycles, then one-PRB packets back to
@@ -249,9 +340,169 @@ counterexamples.
        in each set, so changeovers meet the order, slot and play-out rules.
      - B5, commits under traffic
    * - ``top_random_steps_1``, ``top_random_steps_2``
-     - Random carrier and layer count, eight time steps of random size
-       forward and back at random cycles between bursts of traffic.
-     - time step, random
+     - Random carrier and layer count, ten abandons at random cycles after
+       bursts of traffic, with frames still on the wire and any instant or
+       play-out in the abandon cycle. About one in three is a cleared
+       ``ENABLE`` followed by an enable on a random cycle, the others are
+       time steps of random size forward and back. Descriptors for the first
+       symbol and the three before it follow each abandon, so many arrive
+       while the timebase aligns. Passes, and so did 40 further seeds.
+     - time step, stop, random
+   * - ``top_underrun_tail_never``
+     - A packet held by the MAC after its fourth beat whose tail never
+       comes. ``DL_UNDERRUN`` must read 0 before the prefetch and 1 from two
+       cycles after it, later symbols play while the port is blocked, and a
+       reset forgets the frame. Passes.
+     - underrun of a stalled packet
+   * - ``top_underrun_tail_late``
+     - A tail held until its symbol has played (not counted one cycle after
+       the prefetch, counted four cycles after it, and not again when the
+       tail comes), then four-beat packets whose last beat comes 6, 9, 8 and
+       5 cycles before the prefetch: lost and seen from four cycles after the
+       prefetch, written whole, lost, and lost and seen from two cycles after
+       the prefetch. Passes.
+     - underrun of a stalled packet, row-write timing
+   * - ``top_stop_during_playout``
+     - ``ENABLE`` cleared with its abandon cycle inside a play-out, on its
+       last beat, one cycle after it, on the play-out instant, on the
+       prefetch and one cycle after it, and while a packet and descriptors
+       arrive. Then time steps on a last beat and one cycle after it. Checks
+       the abort beat, ``DL_PLAYED``, ``DL_MISSING`` of a section without
+       data when the stop meets the prefetch, and that a stop sets no
+       ``IRQ_STATUS.TIME_STEP``. Passes.
+     - ENABLE cleared during a play-out, abandon on a last beat
+   * - ``top_frames_while_aligning``
+     - One descriptor per enable on cycles ``w + 1``, ``w + 2``, ``w + 64``,
+       ``w + 257`` (early, whatever its symbol) and ``w + 258`` (late for an
+       older symbol, early for the first one), ``STATUS.RUNNING`` read in
+       ``w + 2``, and two enables on a symbol edge that tell ``T_a`` of cycle
+       ``w + 1`` from those of ``w`` and ``w + 2``. Then one descriptor per
+       time step in cycles ``A``, ``A + 64``, ``A + 255`` and ``A + 256``,
+       for an older, a skipped and the first scheduled symbol. Passes.
+     - frames while the timebase aligns
+   * - ``top_abandon_near_first_beat``
+     - One frame per abandon: one-PRB packets 1 to 10 cycles before a time
+       step, eight-PRB packets 4 and 5 cycles before, descriptors 0, 1, 4 and
+       5 cycles before, and a packet 5 cycles and a descriptor 0 cycles
+       before a cleared ``ENABLE``. The test checks its own count of every
+       outcome and of ``DL_UNDERRUN`` after each abandon. Passes.
+     - abandon within 8 cycles of a first beat
+
+   * - ``top_ul_full_mtu9000``, ``top_ul_full_mtu1500``
+     - A full UL symbol, 16 layers by 275 PRBs, at ``PACER_RATE`` 625 with
+       ``m_axis_tready_i`` high. Prints the drain time as ``FIGURE
+       ul_drain_mtu9000`` and ``ul_drain_mtu1500`` (first offer to last take,
+       both included), which must be at most 5,677 cycles, and the drain time
+       that the pacer rules alone allow.
+     - acceptance figure, requirement 6
+   * - ``top_ul_pacer_mtu1500``, ``top_ul_pacer_mtu9000``
+     - Eight layers of 100 PRBs per symbol at ``PACER_RATE`` 625, three idle
+       symbols that fill the bucket, then a burst of three sections per
+       layer. The fullest 1 us window must reach 70% of the limit.
+     - A8
+   * - ``top_ul_edf_distinct``, ``top_ul_edf_equal``
+     - Two sections on each of four streams, deadlines falling with the
+       stream or all equal. The test checks the stream and entry order of
+       every frame itself. With equal deadlines ``UL_TX_OPEN`` is 1,500 ns,
+       after the symbol completes, and no frame may be offered before it.
+     - EDF order
+   * - ``top_ul_edf_two_pending``
+     - Two symbols pending at once, stream 0 of the newer one due before
+       streams 1 to 3 of the older one, which it must overtake.
+     - EDF order, two FULL slots
+   * - ``top_ul_edf_commit``
+     - Twelve symbols drain while a commit reverses the deadline table. The
+       first symbol leaves from stream 0, the last from stream 3.
+     - EDF order, deadline table change
+   * - ``top_ul_split_mtu9000``, ``top_ul_split_mtu1500``
+     - A 275-PRB section on each of two streams, split at 187 and at 30 PRBs,
+       with ``m_axis_tready_i`` at random. The test checks the packets'
+       PRB ranges itself.
+     - A2, MTU split
+   * - ``top_ul_prb274_midrow``
+     - Sections ending mid-row in PRB 274, one PRB at 274, sections starting
+       mid-row, one split in two packets.
+     - corner case PRB 274
+   * - ``top_ul_overrun_killed``
+     - A 76-beat frame held on the stalled port while the combiner sends
+       ``n + 1`` and ``n + 2``. The frame must end killed, three sections
+       count as overrun, and both later symbols are sent.
+     - B3, UL overrun
+   * - ``top_ul_expiry``
+     - Descriptors for five symbols the combiner never sends, then two
+       symbols of normal traffic that must drain.
+     - A5
+   * - ``top_ul_deadline_late``
+     - The last column lands 600 ns before the deadline. The first section
+       fits, the second (130 PRBs) cannot finish and is dropped, the third
+       (one PRB) is sent.
+     - packet start rule, ``UL_LATE``
+   * - ``top_ul_short_long``
+     - A short symbol followed by the next first beat, a long symbol, and a
+       short symbol that is still filling when its context expires.
+     - combiner intake, ``UL_INCOMPLETE``
+   * - ``top_ul_no_context``
+     - Combiner symbols never scheduled, sent a second time, and before
+       their window opens, a second descriptor for one entry, and a
+       descriptor after its symbol drained (both refused). A symbol sent
+       inside its window gets a descriptor after it completed, which must
+       be sent.
+     - combiner intake, UL descriptor conflicts
+   * - ``top_ul_layers_change``
+     - Layer count 4 to 8 to 2 committed under UL traffic, descriptors on
+       every layer of each slot's set.
+     - layer count under traffic
+   * - ``top_ul_step_midframe``
+     - A time step while a frame waits on the stalled port and the next
+       symbol fills, then traffic after the hold-off.
+     - time step, B3
+   * - ``top_ul_reset_both``
+     - Reset with DL packets arriving, UL frames leaving and the combiner in
+       mid-symbol. A combiner first beat, the held AXIS beat and an APB
+       access in the first cycle after reset, then traffic in both
+       directions.
+     - reset in mid-traffic
+   * - ``top_ul_full_after_last_column``
+     - Six symbols whose only sections hold the last column, so the first
+       frame after completion reads the column that arrived last.
+     - ``ul_full_after_last_column``
+   * - ``top_ul_release_under_stalled_frame``
+     - A frame waits on the stalled port, its context expires, and the
+       combiner refills its slot with a later symbol. The frame must end
+       killed with its own data or zero.
+     - ``ul_release_under_stalled_frame``, B3
+   * - ``top_ul_random_1`` to ``top_ul_random_3``
+     - Random carrier, layers, MTU, pacer rate, deadlines and transmit open,
+       then 14 symbols with zero to four random sections per stream and
+       normal, short, long, missing or unknown combiner symbols, with
+       ``m_axis_tready_i`` at random or in bursts, and now and then held low
+       for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
+       frames.
+     - random UL traffic
+
+Uplink results
+--------------
+
+Measured with ``make test-top``. Every UL test ends with the model's
+frame-by-frame comparison and a read of all 21 counters, and the directed
+ones also check the counts they mean to cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - outcome
+   * - ``top_ul_full_mtu9000``
+     - passes, 32 packets drained in 5,319 cycles (``FIGURE
+       ul_drain_mtu9000``), target 5,677
+   * - ``top_ul_full_mtu1500``
+     - passes, 160 packets drained in 5,618 cycles (``FIGURE
+       ul_drain_mtu1500``), target 5,677
+   * - every other ``top_ul_*`` test above
+     - passes
+
+Both drain times equal those of the specified bucket run alone, cycle by
+cycle and apart from the design, which each of the two tests also prints.
 
 Cover points
 ------------
@@ -295,27 +546,56 @@ points that no test hit.
    * - ``pslverr_unmapped``, ``pslverr_read_only``,
        ``pslverr_shadow_while_busy``, ``pslverr_commit_while_busy``
      - ``top_reset_values``, ``top_shadow_busy``
+   * - ``underrun_tail_not_taken``, ``underrun_at_first_lost_beat``,
+       ``slot_left_during_lookup``, ``abort_on_last_beat``,
+       ``playout_stopped_by_enable``, ``frame_while_aligning``,
+       ``late_frame_after_alignment``
+     - ``top_underrun_tail_never``, ``top_underrun_tail_late``,
+       ``top_abandon_near_first_beat``, ``top_stop_during_playout``,
+       ``top_frames_while_aligning``, ``top_random_steps_*``
+   * - ``ul_symbol_complete``, ``ul_symbol_short``, ``ul_symbol_long``,
+       ``ul_symbol_no_context``, ``ul_symbol_freed_while_filling``
+     - ``top_ul_short_long``, ``top_ul_no_context``,
+       ``top_ul_step_midframe``
+   * - ``ul_overrun``, ``ul_overrun_with_frame_on_wire``,
+       ``ul_frame_killed``, ``ul_release_under_frame_overrun``,
+       ``ul_release_under_frame_expiry``, ``ul_release_under_frame_step``
+     - ``top_ul_overrun_killed``, ``top_ul_release_under_stalled_frame``,
+       ``top_ul_step_midframe``
+   * - ``ul_late_at_deadline``, ``ul_late_at_expiry``
+     - ``top_ul_deadline_late``, ``top_ul_expiry``
+   * - ``ul_packet_split``, ``ul_packet_ending_in_prb_274``,
+       ``ul_frame_at_small_mtu``
+     - ``top_ul_split_*``, ``top_ul_prb274_midrow``, ``top_ul_pacer_mtu1500``
+   * - ``ul_newer_symbol_first``
+     - ``top_ul_edf_two_pending``
+   * - ``ul_descriptor_conflict``, ``ul_descriptor_without_context``,
+       ``ul_descriptor_while_pending``
+     - ``top_ul_no_context``
+   * - ``ul_pacer_checked``, a start checked against the model's bucket
+     - the UL tests with ``m_axis_tready_i`` high
+   * - ``ul_comb_beat_after_reset``, ``ul_tready_stall``
+     - ``top_ul_reset_both``, the tests with a stalled port
 
 Not covered
 -----------
 
-The uplink scheduler, pacer and egress framer are not built, so these cases
-are planned and not run:
+The UL tests leave out these cases:
 
-- UL context expiry with descriptors for five symbols the combiner never
-  sends, then normal UL traffic (A5)
-- the pacer's 1 us window at MTU 1,500 and 9,000 from a full bucket (A8)
-- a UL slot released under a frame on the wire, ending with zero payload and
-  ``tuser`` (B3), also with ``m_axis_tready_i`` low while the slot is
-  refilled (``ul_release_under_stalled_frame``)
-- the combiner's last column in the first frame of a symbol
-  (``ul_full_after_last_column``)
-- a full UL symbol within 1.05 of its line time, EDF order, UL overrun,
-  incomplete and long combiner symbols, egress sequence numbers
-- UL C-plane conflicts, which need the UL contexts
+- valid combiner beats without a first beat while no symbol fills, which
+  the specification does not count and the model ignores
+- a UL descriptor for an entry whose section has already been sent, which
+  the specification calls occupied but the scheduler may have cleared
+- the pacer bucket while the port stalls. The model follows the bucket only
+  while every start is known to the cycle, and again after an idle gap long
+  enough to fill it
+- the exact cycle a context is freed by drain or a late drop. The model
+  reports a descriptor or a fifth context that depends on it as undecided
+- egress sequence wrap (65,536 frames of one stream)
 
 At the top level we also leave out counter saturation (2^32 events) and a
 clearing write in the cycle of an event, which the register unit tests
-cover; clearing ``ENABLE`` during a play-out and a commit pending across a
-time step, which the tests keep away from; and frames in the cycles while the
-timebase aligns, which the model reports as undecided.
+cover; and a commit pending across a time step, which the tests keep away
+from. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
+is not sent, because the specification gives that outcome for DL frames
+only, and the model reports it as undecided.

@@ -5,6 +5,7 @@ module mfh_top_tb;
   import mfh_top_tb_cfg_pkg::*;
   import mfh_top_tb_model_pkg::*;
   import mfh_top_tb_frame_pkg::*;
+  import mfh_top_tb_ul_model_pkg::*;
   import mfh_top_tb_env_pkg::*;
 
   localparam int MODEL_LAG = 16384;  // cycles the model runs behind the block
@@ -118,14 +119,10 @@ module mfh_top_tb;
     env.ax_taken = 0;
   end
 
-  // OTHER PORT MODELS
-  // Combiner idle and MAC transmit sink with a toggling ready
+  // COMBINER AND MAC TRANSMIT SINK
   always @(negedge tb.clk) begin
-    tb.comb_valid_i = 0;
-    tb.comb_first_i = 0;
-    tb.comb_symbol_i = '0;
-    tb.comb_data_i = '0;
-    tb.m_axis_tready_i = 1'($urandom_range(1));
+    env.drive_combiner();
+    env.drive_tready();
   end
 
   // SAMPLER
@@ -133,6 +130,7 @@ module mfh_top_tb;
 
   always @(posedge tb.clk) begin
     cyc_rec_t r;
+    ul_rec_t u;
     bit rst_now;
     rst_now = env.in_reset(tb.cyc);
     r.in_reset = rst_now;
@@ -156,6 +154,17 @@ module mfh_top_tb;
       r.pre_symbol = '0;
       r.pre_data   = '0;
     end
+    u.comb_valid = tb.comb_valid_i && !rst_now;
+    u.comb_first = tb.comb_first_i;
+    u.comb_symbol = tb.comb_symbol_i;
+    u.comb_data = tb.comb_data_i;
+    u.m_valid = (tb.m_axis_tvalid_o === 1'b1) && !rst_now && tb.cyc >= 2;
+    u.m_ready = tb.m_axis_tready_i;
+    u.m_last = tb.m_axis_tlast_o;
+    u.m_user = tb.m_axis_tuser_o;
+    u.m_keep = tb.m_axis_tkeep_o;
+    u.m_data = tb.m_axis_tdata_o;
+    env.sample_tx(rst_now);
     env.ax_taken = r.ax_valid;
     env.apb_rdata_seen = tb.prdata_o;
     env.apb_err_seen = tb.pslverr_o;
@@ -174,10 +183,7 @@ module mfh_top_tb;
           env.bench_error("s_axis_tready_o low outside reset");
         end
         if (tb.pready_o !== 1'b1) env.bench_error("pready_o low outside reset");
-        if (tb.comb_ready_o !== 1'b0)
-          env.bench_error("comb_ready_o high while the uplink is not built");
-        if (tb.m_axis_tvalid_o !== 1'b0)
-          env.bench_error("MAC transmit frame while the uplink is not built");
+        if (tb.comb_ready_o !== 1'b1) env.bench_error("comb_ready_o low outside reset");
         if ($isunknown({tb.pre_valid_o, tb.pre_first_o, tb.pre_last_o, tb.pre_abort_o, tb.irq_o}))
           env.bench_error("unknown value on a precoder sideband or irq_o");
       end
@@ -190,7 +196,10 @@ module mfh_top_tb;
     end
 
     env.log_q.push_back(r);
+    env.ul_q.push_back(u);
     while (env.log_q.size() > MODEL_LAG) begin
+      bit was_running;
+      was_running = env.model.running;
       if (!env.model.process(env.log_cycle, env.log_q[0])) begin
         if (env.log_q.size() > 8 * MODEL_LAG && !env.model_blocked_reported) begin
           env.bench_error("env.model waits for an unresolved commit");
@@ -198,7 +207,9 @@ module mfh_top_tb;
         end
         break;
       end
+      env.ul.process(env.log_cycle, env.log_q[0], env.ul_q[0], was_running);
       void'(env.log_q.pop_front());
+      void'(env.ul_q.pop_front());
       env.log_cycle++;
     end
   end

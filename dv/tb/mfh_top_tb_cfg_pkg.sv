@@ -65,6 +65,7 @@ package mfh_top_tb_cfg_pkg;
   localparam int unsigned C_UL_PACKETS = 18;
   localparam int unsigned C_UL_BYTES = 19;
   localparam int unsigned C_UL_KILLED = 20;
+  localparam int unsigned UL_START_LAT_CYCLES = 8;
 
   function automatic string counter_name(int unsigned c);
     string names[NUM_COUNTERS] = '{
@@ -225,13 +226,14 @@ package mfh_top_tb_cfg_pkg;
 
     // First failing rule of the configuration check, zero when it passes
     function int check_code();
-      longint unsigned l, p, k, beats, packets, bytes, max_deadline;
+      longint unsigned l, p, k, beats, packets, bytes, max_deadline, min_deadline;
       int unsigned mpp;
       l = layers();
       p = prbs();
       if (l < 1 || l > 16) return 1;
       if (p < 1 || p > 275) return 2;
       if (mtu() < 66 || mtu() > 9000) return 3;
+      if (w[W_PACER_RATE][15:0] < 1 || w[W_PACER_RATE][15:0] > 625) return 12;
       for (int i = 1; i < 14; i++) if (offset(i) <= offset(i - 1)) return 4;
       if (offset(13) >= period()) return 4;
       if (lead() < 40 || lead() > 1000) return 5;
@@ -244,11 +246,17 @@ package mfh_top_tb_cfg_pkg;
       max_deadline = 0;
       for (int s = 0; s < 16; s++)
       if (longint'(w[W_UL_DEADLINE+s]) > max_deadline) max_deadline = longint'(w[W_UL_DEADLINE+s]);
-      if (rx_early() + pa() + max_deadline >= longint'(tmin(4))) return 9;
+      if (rx_early() + pa() + max_deadline + 10 >= longint'(tmin(4))) return 9;
       packets = l * ((p + mpp - 1) / mpp);
       bytes   = l * p * 48 + packets * (32 + longint'(w[W_PACER_OVERHEAD][7:0]));
       if (50 * bytes > longint'(tmin(1)) * longint'(w[W_PACER_RATE][15:0])) return 10;
       if (25 * k + 8 * lead() > 8 * longint'(tmin(1))) return 11;
+      min_deadline = longint'(w[W_UL_DEADLINE]);
+      for (int s = 1; s < 16; s++)
+      if (longint'(w[W_UL_DEADLINE+s]) < min_deadline) min_deadline = longint'(w[W_UL_DEADLINE+s]);
+      if (8 * longint'(w[W_UL_TX_OPEN]) + 25 * (longint'(UL_START_LAT_CYCLES) + beats - 1) >
+          8 * min_deadline)
+        return 13;
       return 0;
     endfunction
   endclass

@@ -3,8 +3,36 @@ package mfh_top_tb_env_pkg;
   import mfh_top_tb_cfg_pkg::*;
   import mfh_top_tb_model_pkg::*;
   import mfh_top_tb_frame_pkg::*;
+  import mfh_top_tb_ul_model_pkg::*;
 
   localparam int HIST_MASK = (1 << HIST_BITS) - 1;
+  localparam int PACER_WINDOW = 320;  // 1 us
+  localparam int STALL_REACH = 600;  // a stall this close relaxes the pacer window
+  localparam int STALL_BEATS = 16;  // beats a stalled port may hold behind its output
+
+  typedef enum int {
+    TREADY_HIGH,
+    TREADY_RANDOM,
+    TREADY_BURSTY
+  } tready_mode_e;
+
+  // One combiner symbol, beats K or as a test asks
+  class comb_job;
+    int unsigned label;
+    int start_cycle;
+    bit exact;
+    int beats;
+    bit first;
+  endclass
+
+  // One frame seen on the MAC transmit port
+  class tx_rec;
+    mfh_hdr_t hdr;
+    int bytes;
+    int o_first;
+    int last_take;
+    bit killed;
+  endclass
 
   // Test environment: port drivers' state, register access, schedule and tests
   class tb_env;
@@ -17,8 +45,31 @@ package mfh_top_tb_env_pkg;
     bit ax_taken;  // beat of the cycle just ended was accepted
     int tx_frames_sent;
 
+    // combiner state
+    comb_job comb_q[$];
+    comb_job comb_cur;
+    int comb_k;
+
+    // MAC transmit state
+    tready_mode_e tready_mode;
+    int tready_pct;
+    bit tready_hold;  // test holds tready low
+    int burst_left;
+    bit burst_level;
+    tx_rec tx_log[$];
+    tx_rec tx_cur;
+    bit tx_prev_stalled;
+    logic [BEAT_W+KEEP_W+1:0] tx_prev_beat;
+    int tx_stall_last;
+    int tx_stalls;
+    int pw_cycle[$];
+    int pw_bytes[$];
+    int pw_worst_permille;
+    int pw_windows;
+
     // sampler state
     cyc_rec_t log_q[$];
+    ul_rec_t ul_q[$];
     int log_cycle;
     logic [31:0] apb_rdata_seen;
     logic apb_err_seen;
@@ -27,6 +78,7 @@ package mfh_top_tb_env_pkg;
     bit pre_in_symbol;
     // BENCH STATE
     tb_model model;
+    tb_ul_model ul;
     string test_name;
     int max_cycles;
     int bench_errors;
@@ -231,7 +283,8 @@ package mfh_top_tb_env_pkg;
         ev.cycle = access_cycle;
         ev.kind  = EV_CNT_CLEAR;
         ev.index = (a - A_COUNTER) / 4;
-        model.events.push_back(ev);
+        if (ev.index >= C_UL_INCOMPLETE) ul.events.push_back(ev);
+        else model.events.push_back(ev);
       end
     endtask
 
@@ -259,7 +312,8 @@ package mfh_top_tb_env_pkg;
         ev.kind  = EV_CNT_READ;
         ev.index = (a - A_COUNTER) / 4;
         ev.value = data;
-        model.events.push_back(ev);
+        if (ev.index >= C_UL_INCOMPLETE) ul.events.push_back(ev);
+        else model.events.push_back(ev);
       end
       if (a >= A_SHADOW && a < A_SHADOW + 4 * CFG_WORDS && !exp_err) begin
         int w = cfg_word(a - A_SHADOW);
@@ -574,17 +628,20 @@ package mfh_top_tb_env_pkg;
       c.w[W_RX_EARLY] = 3000;
       c.w[W_RX_LATE] = 700;
       c.w[W_PREFETCH_LEAD] = 100;
-      c.w[W_PACER_RATE] = 4000;
+      c.w[W_PACER_RATE] = 625;
       for (int s = 0; s < 16; s++) c.w[W_UL_DEADLINE+s] = 10000;
       return c;
     endfunction
 
-    // Whole carrier: 275 PRBs, 12,000 ns symbols, a window wide enough for 16 layers
+    // Whole carrier: 275 PRBs, 12,000 ns symbols (17,500 ns where the uplink needs them),
+    // a window wide enough for 16 layers
     function tb_cfg full_cfg(int unsigned layers = 16);
       tb_cfg c;
       c = small_cfg(275, layers);
       c.set_even(12000);
       c.w[W_RX_EARLY] = 15000;
+      // many layers need longer symbols to drain the uplink at line rate
+      if (c.check_code() == 10) c.set_even(17500);
       return c;
     endfunction
 
@@ -651,7 +708,35 @@ package mfh_top_tb_env_pkg;
       for (int l = 1; l <= 16; l++) cover_names.push_back($sformatf("playout_layers_%0d", l));
       for (int r = 0; r < 16; r++) cover_names.push_back($sformatf("write_rotation_%0d", r));
       for (int k = 1; k <= 11; k++) cover_names.push_back($sformatf("check_code_%0d", k));
+      foreach (ul_cover[n]) cover_names.push_back(ul_cover[n]);
     endfunction
+
+    // Cover points of the uplink tests
+    string ul_cover[] = '{
+        "ul_symbol_complete",
+        "ul_symbol_short",
+        "ul_symbol_long",
+        "ul_symbol_no_context",
+        "ul_symbol_freed_while_filling",
+        "ul_overrun",
+        "ul_overrun_with_frame_on_wire",
+        "ul_frame_killed",
+        "ul_release_under_frame_overrun",
+        "ul_release_under_frame_expiry",
+        "ul_release_under_frame_step",
+        "ul_late_at_deadline",
+        "ul_late_at_expiry",
+        "ul_packet_split",
+        "ul_packet_ending_in_prb_274",
+        "ul_frame_at_small_mtu",
+        "ul_newer_symbol_first",
+        "ul_descriptor_conflict",
+        "ul_descriptor_without_context",
+        "ul_comb_beat_after_reset",
+        "ul_tready_stall",
+        "ul_pacer_checked",
+        "ul_descriptor_while_pending"
+    };
 
     function tb_cfg normal_cp_table();
       tb_cfg c = new();
@@ -674,14 +759,19 @@ package mfh_top_tb_env_pkg;
       wait_cycles(200);
       checks_on = 0;
       while (log_q.size() > 0) begin
+        bit was_running;
+        was_running = model.running;
         if (!model.process(log_cycle, log_q[0])) begin
           bench_error("model left waiting for an unresolved commit");
           break;
         end
+        ul.process(log_cycle, log_q[0], ul_q[0], was_running);
         void'(log_q.pop_front());
+        void'(ul_q.pop_front());
         log_cycle++;
       end
       model.flush();
+      ul.finish(log_cycle);
       $display(
           "INFO %s cycles %0d, frames %0d, outcomes accept_u %0d accept_c %0d malformed %0d early %0d late %0d dup %0d oos %0d unmatched %0d conflict %0d",
           test_name, vif.cyc, tx_frames_sent, model.stat_frames[0], model.stat_frames[1],
@@ -719,6 +809,13 @@ package mfh_top_tb_env_pkg;
       $display("INFO %s stall cycles %0d, play-out gaps %0d, counter reads %0d (racy %0d)",
                test_name, stall_cycles, playout_gaps, model.stat_counter_reads,
                model.stat_racy_reads);
+      $display(
+          "INFO %s UL frames %0d good, %0d killed, %0d bytes, %0d beats compared, sections late %0d, overrun %0d, symbols incomplete %0d, UL descriptors refused %0d, order checks %0d",
+          test_name, ul.stat_frames, ul.stat_killed, ul.stat_bytes, ul.stat_beats, ul.stat_late,
+          ul.stat_overrun, ul.stat_incomplete, ul.stat_conflicts, ul.stat_edf_checks);
+      $display(
+          "INFO %s pacer windows checked %0d, fullest at %0d.%01d%% of the limit, transmit stall cycles %0d",
+          test_name, pw_windows, pw_worst_permille / 10, pw_worst_permille % 10, tx_stalls);
       if (playout_gaps != 0) bench_error($sformatf("%0d play-out gap cycles", playout_gaps));
       if (expect_rules[2] && model.stat_order_skips == 0)
         bench_error("no symbol dropped by the order rule");
@@ -726,19 +823,167 @@ package mfh_top_tb_env_pkg;
         bench_error("no symbol dropped by the slot rule");
       if (expect_rules[0] && model.stat_guard == 0)
         bench_error("no symbol dropped by the play-out rule");
-      errors = bench_errors + model.errors + model.ambiguous;
+      errors = bench_errors + model.errors + model.ambiguous + ul.errors + ul.ambiguous;
       if (errors == 0) $display("PASS %s", test_name);
       else begin
         string first;
-        first = (bench_messages.size() > 0) ? bench_messages[0] : (model.messages.size() > 0 ? model.messages[0] : "");
+        first = (bench_messages.size() > 0) ? bench_messages[0] : (model.messages.size() > 0 ? model.messages[0] : (ul.messages.size() > 0 ? ul.messages[0] : ""));
         $display("FAIL %s %0d errors, first: %s", test_name, errors, first);
       end
       $finish;
     endtask
 
 
+    // COMBINER
+    function void drive_combiner();
+      bit beat_now;
+      if (comb_cur == null && comb_q.size() > 0 && comb_q[0].start_cycle <= vif.cyc) begin
+        comb_cur = comb_q.pop_front();
+        comb_k   = 0;
+        if (comb_cur.exact && comb_cur.start_cycle != vif.cyc)
+          bench_error($sformatf(
+                      "combiner symbol %0d meant for cycle %0d starts in %0d",
+                      comb_cur.label,
+                      comb_cur.start_cycle,
+                      vif.cyc
+                      ));
+      end
+      beat_now = (comb_cur != null);
+      vif.comb_valid_i = beat_now;
+      vif.comb_first_i = beat_now && comb_k == 0 && comb_cur.first;
+      // the symbol number is only read with a first beat, and data without valid not at all
+      vif.comb_symbol_i = vif.comb_first_i ? SYM_W'(comb_cur.label) : SYM_W'($urandom());
+      if (beat_now) vif.comb_data_i = comb_beat(comb_cur.label, comb_k);
+      else for (int l = 0; l < int'(LANES); l++) vif.comb_data_i[32*l+:32] = $urandom();
+      if (beat_now) begin
+        comb_k++;
+        if (comb_k == comb_cur.beats) comb_cur = null;
+      end
+    endfunction
+
+    // Queues a combiner symbol of beats columns, K of its own snapshot unless told
+    function void comb_send(tb_sym s, int start_cycle, int beats = -1, bit exact = 0,
+                            bit first = 1);
+      comb_job j = new();
+      j.label = s.label;
+      j.start_cycle = start_cycle;
+      j.exact = exact;
+      j.beats = beats < 0 ? int'(s.cfg.k_res()) : beats;
+      j.first = first;
+      comb_q.push_back(j);
+    endfunction
+
+    function bit comb_idle();
+      return comb_cur == null && comb_q.size() == 0;
+    endfunction
+
+    // MAC TRANSMIT
+    function void drive_tready();
+      bit ready;
+      case (tready_mode)
+        TREADY_HIGH:   ready = 1;
+        TREADY_RANDOM: ready = $urandom_range(99) < tready_pct;
+        default: begin
+          if (burst_left <= 0) begin
+            burst_level = !burst_level;
+            burst_left  = burst_level ? $urandom_range(20, 600) : $urandom_range(50, 500);
+          end
+          burst_left--;
+          ready = burst_level;
+        end
+      endcase
+      vif.m_axis_tready_i = ready && !tready_hold;
+    endfunction
+
+    // Sliding 1 us window over frame starts, taken at the first beat's offer.
+    // A stalled port holds back frames that started before the window and
+    // lets them go together, so a window near a stall allows two largest
+    // packets more and the frames of STALL_BEATS beats.
+    function void pacer_window(int o, int bytes);
+      tb_cfg c;
+      int largest, limit, sum, permille;
+      bit relaxed;
+      c = cfg_active;
+      largest = 32 + 48 * int'(c.max_pkt_prbs()) + int'(c.w[W_PACER_OVERHEAD][7:0]);
+      pw_cycle.push_back(o);
+      pw_bytes.push_back(bytes + int'(c.w[W_PACER_OVERHEAD][7:0]));
+      while (pw_cycle[0] <= o - PACER_WINDOW) begin
+        void'(pw_cycle.pop_front());
+        void'(pw_bytes.pop_front());
+      end
+      sum = 0;
+      foreach (pw_bytes[n]) sum += pw_bytes[n];
+      limit   = int'(c.w[W_PACER_RATE][15:0]) * PACER_WINDOW / 16 + largest;
+      relaxed = tx_stall_last >= o - PACER_WINDOW - STALL_REACH;
+      if (relaxed) limit += 2 * largest + STALL_BEATS * (64 + int'(c.w[W_PACER_OVERHEAD][7:0]));
+      pw_windows++;
+      permille = int'(longint'(sum) * 1000 / limit);
+      if (!relaxed && permille > pw_worst_permille) pw_worst_permille = permille;
+      if (sum > limit)
+        bench_error($sformatf(
+                    "%0d bytes of frames started in the %0d cycles up to cycle %0d, limit %0d%s",
+                    sum,
+                    PACER_WINDOW,
+                    o,
+                    limit,
+                    relaxed ? " (after a stall)" : ""
+                    ));
+    endfunction
+
+    // Transmit port rules and the frame log, on the edge that ends the cycle
+    function void sample_tx(bit rst_now);
+      logic [BEAT_W+KEEP_W+1:0] beat;
+      bit valid, ready;
+      valid = vif.m_axis_tvalid_o;
+      ready = vif.m_axis_tready_i;
+      beat  = {vif.m_axis_tdata_o, vif.m_axis_tkeep_o, vif.m_axis_tlast_o, vif.m_axis_tuser_o};
+      if (rst_now || vif.cyc < 2) begin
+        tx_prev_stalled = 0;
+        tx_cur = null;
+        pw_cycle.delete();
+        pw_bytes.delete();
+        return;
+      end
+      if ($isunknown(valid)) bench_error("m_axis_tvalid_o unknown");
+      if (tx_prev_stalled && (valid !== 1'b1 || beat !== tx_prev_beat))
+        bench_error("transmit beat dropped or changed while m_axis_tready_i was low");
+      if (valid === 1'b1) begin
+        if ($isunknown(beat[1:0])) bench_error("m_axis_tlast_o or m_axis_tuser_o unknown");
+        if (tx_cur == null) begin
+          tx_cur = new();
+          tx_cur.hdr = hdr_unpack(vif.m_axis_tdata_o);
+          tx_cur.bytes = 32 + 48 * int'(tx_cur.hdr.prb_count);
+          tx_cur.o_first = vif.cyc;
+          if (checks_on) pacer_window(vif.cyc, tx_cur.bytes);
+        end
+        if (!ready) begin
+          tx_stall_last = vif.cyc;
+          tx_stalls++;
+        end else if (vif.m_axis_tlast_o) begin
+          tx_cur.last_take = vif.cyc;
+          tx_cur.killed = vif.m_axis_tuser_o;
+          tx_log.push_back(tx_cur);
+          tx_cur = null;
+        end
+      end
+      tx_prev_stalled = (valid === 1'b1) && !ready;
+      tx_prev_beat = beat;
+    endfunction
+
     function void init();
       model = new();
+      ul = new(model);
+      tready_mode = TREADY_RANDOM;
+      tready_pct = 50;
+      tready_hold = 0;
+      burst_left = 0;
+      burst_level = 0;
+      tx_stall_last = -NEVER;
+      vif.comb_valid_i = 0;
+      vif.comb_first_i = 0;
+      vif.comb_symbol_i = '0;
+      vif.comb_data_i = '0;
+      vif.m_axis_tready_i = 0;
       shadow = new();
       cfg_active = new();
       timeline_start(0, 64'd1_000_000_000);
@@ -762,6 +1007,7 @@ package mfh_top_tb_env_pkg;
     endfunction
 
     `include "mfh_top_tb_tests.svh"
+    `include "mfh_top_tb_ul_tests.svh"
   endclass
 
 endpackage

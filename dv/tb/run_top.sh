@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 bin=$1
-list=$2
+lists=$2  # one or more test lists, separated by spaces
 out=$3
 mkdir -p "$out/logs" "$out/results"
 rm -f "$out"/results/*.txt
@@ -24,12 +24,14 @@ run_one() {
 }
 export -f run_one
 
-grep -v '^#' "$list" | grep -v '^$' \
+# shellcheck disable=SC2086
+cat $lists | grep -v '^#' | grep -v '^$' \
   | xargs -P 2 -L 1 bash -c 'run_one "$0" "$1" "'"$bin"'" "'"$out"'"'
 
 passed=0
 failed=0
-for name in $(grep -v '^#' "$list" | awk 'NF {print $1}'); do
+# shellcheck disable=SC2086
+for name in $(cat $lists | grep -v '^#' | awk 'NF {print $1}'); do
   if [[ -f "$out/results/$name.txt" ]]; then
     line=$(cat "$out/results/$name.txt")
   else
