@@ -5,17 +5,59 @@ BUILD      := build
 RTL_F      := rtl/mfh_top.f
 RTL_SRCS    = $(shell cat $(RTL_F))
 INC        := +incdir+rtl
+JOBS       ?= $(shell nproc)
 export TMPDIR ?= /tmp
+export JOBS
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth pnr mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test model formal synth pnr \
+        mutants coverage clean FORCE
 
 all: lint test elab
 
+# VERILATOR BUILDS
+# $(call vl_build,folder,top module,arguments) generates the model and compiles it in
+# a sub-make, so its C++ files share the job slots of the calling make. Call it on a
+# recipe line that starts with +.
+VERILATE  = verilator --cc --exe --main --timing --verilate-jobs 1 --output-groups 2 \
+            $(COVERAGE_VFLAGS)
+vl_build  = mkdir -p $(1) && \
+            { $(VERILATE) --top-module $(2) -Mdir $(1) -o V$(2) $(3) && \
+              $(MAKE) --no-print-directory -C $(1) -f V$(2).mk; } > $(1)/build.log 2>&1 || \
+            { tail -40 $(1)/build.log; echo "FAIL $(subst /,_,$(patsubst $(BUILD)/%,%,$(1)))_build see $(1)/build.log"; exit 1; }
+
+# BENCH RUNS
+# $(call bench_run,command,log,name) runs one bench. A bench that stops on an error,
+# or without its summary line, gets a FAIL line of its own. $(call bench_total,logs)
+# prints the results of a target's benches and fails on any FAIL line.
+bench_run   = mkdir -p $(COVERAGE_DIR)/unit; \
+              $(1) +verilator+coverage+file+$(COVERAGE_DIR)/unit/$(3).dat > $(2) 2>&1; status=$$?; \
+              if [ $$status -ne 0 ] && ! grep -q '^FAIL ' $(2); then \
+                echo "FAIL $(3)_bench stopped with status $$status, see $(2)" >> $(2); fi; \
+              grep -q -E '^[0-9]+ passed, [0-9]+ failed' $(2) || \
+                echo "FAIL $(3)_bench ended without its summary line, see $(2)" >> $(2)
+bench_total = cat $(1) | grep -v -E '^[0-9]+ passed, [0-9]+ failed'; \
+              echo "$$(cat $(1) | grep -c '^PASS ') passed, $$(cat $(1) | grep -c '^FAIL ') failed"; \
+              ! cat $(1) | grep -q '^FAIL '
+
+# Line and branch points in every unit model, read by make coverage. Mutant runs clear it.
+COVERAGE_VFLAGS ?= --coverage-line
+COVERAGE_DIR    := $(BUILD)/coverage
+
+# The Verilator runtime library and unchanged model files are compiled once.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # LINT
 # Both shipped builds: full size and the 64-PRB layout size.
-LINT_SIZES := 275 64
+LINT_SIZES   := 275 64
+VERIBLE_ARGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
+FORMAT_SRCS   = $(sort $(wildcard rtl/*.sv rtl/*.svh))
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@for prb in $(LINT_SIZES); do \
@@ -29,6 +71,17 @@ lint-slang:
 	  echo "slang, MAX_PRB_P=$$prb"; \
 	  slang -q --top mfh_top -I rtl -G MAX_PRB_P=$$prb $(RTL_SRCS) || exit 1; \
 	done
+
+# Every RTL file must come out of the formatter unchanged. A parse error fails too.
+lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "FAIL verible-verilog-format not found"; exit 1; }
+	@status=0; \
+	for file in $(FORMAT_SRCS); do \
+	  verible-verilog-format $(VERIBLE_ARGS) --verify $$file > /dev/null 2>&1 || { \
+	    echo "FAIL $$file is not formatted (verible-verilog-format $(VERIBLE_ARGS))"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] && echo "verible format: $(words $(FORMAT_SRCS)) files clean"; \
+	exit $$status
 
 # ELAB
 # The RAM macros are read as black boxes. Fails on any latch, logic loop,
@@ -47,26 +100,61 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -p '$(ELAB_CMDS)'
 	@echo "elab: clean"
 
-# TESTS
-TEST_TARGETS :=
+# UNIT, TOP-LEVEL, PROOF AND FLOW RULES
+TEST_TARGETS   :=
+FORMAL_TARGETS :=
+COVERAGE_LOGS  :=
 
-include dv/ctb/ctb.mk
-include dv/timebase/timebase.mk
-include dv/ingress/ingress.mk
-include dv/playout/playout.mk
-include dv/tb/tb.mk
+include $(sort $(wildcard dv/*/*.mk))
+include $(sort $(wildcard formal/*/*.mk))
 include model/model.mk
 include syn/syn.mk
-include dv/mutants/mutants.mk
-include formal/playout/playout_formal.mk
 
-# Proofs, outside CI
-FORMAL_TARGETS := formal-ctb formal-playout
-
-formal: $(FORMAL_TARGETS)
+# TESTS
+# Each test target writes its own log, and make -j runs them side by side. The
+# targets with the longest builds start first.
+TEST_FIRST := test-top test-timebase
 
 test:
-	@bash dv/run_tests.sh $(TEST_TARGETS)
+	@bash dv/run_tests.sh $(filter $(TEST_FIRST),$(TEST_TARGETS)) \
+	  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+
+$(BUILD)/test/%.log: FORCE
+	@mkdir -p $(@D)
+	@$(MAKE) --no-print-directory $* > $@ 2>&1; echo $$? > $(BUILD)/test/$*.status
+
+# PROOFS
+formal:
+	@SUMMARY=formal bash dv/run_tests.sh $(FORMAL_TARGETS)
+
+# COVERAGE
+# The top-level tests run again on a model with coverage points. The unit benches
+# carry them in their own builds, so their last runs add to the same figures.
+COV_TOP     := $(COVERAGE_DIR)/top
+COV_TOP_BIN := $(COV_TOP)/Vmfh_top_tb
+COV_TESTS    = $(shell cat $(TB_TESTS) 2> /dev/null | awk '!/^\#/ && NF {print $$1}')
+
+$(COV_TOP_BIN): $(RTL_SRCS) $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh)
+	+@$(call vl_build,$(COV_TOP),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique $(INC) +incdir+$(TB_DIR) $(RTL_SRCS) $(TB_SRCS))
+
+$(COV_TOP)/%.result: $(COV_TOP_BIN) FORCE
+	@seed=$$(cat $(TB_TESTS) | awk '$$1 == "$*" {print $$2}'); \
+	timeout 600 $(COV_TOP_BIN) +TEST=$* +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(@D)/$*.dat > $(@D)/$*.log 2>&1; \
+	grep -E '^(PASS|FAIL) $*( |$$)' $(@D)/$*.log | tail -1 > $@; \
+	[ -s $@ ] || echo "FAIL $* no result" > $@
+
+coverage-report: $(COVERAGE_LOGS) $(addprefix $(COV_TOP)/,$(addsuffix .result,$(COV_TESTS)))
+	@echo "top-level tests on the coverage model: $$(cat $(COV_TOP)/*.result | grep -c '^PASS ') passed, $$(cat $(COV_TOP)/*.result | grep -c -v '^PASS ') failed"
+	@rm -f $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(wildcard $(COVERAGE_DIR)/unit/*.dat) \
+	  $(addprefix $(COV_TOP)/,$(addsuffix .dat,$(COV_TESTS)))
+	@python3 dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt --cover-logs $(addprefix $(COV_TOP)/,$(addsuffix .log,$(COV_TESTS)))
+
+coverage:
+	@SUMMARY=coverage bash dv/run_tests.sh coverage-report
 
 clean:
 	rm -rf $(BUILD)

@@ -4,50 +4,56 @@ CTB_RTL     := rtl/mfh_pkg.sv rtl/mfh_rotator.sv rtl/mfh_ctb_addr.sv rtl/mfh_sra
                rtl/mfh_ctb_ring.sv rtl/mfh_ctb_rdbuf.sv rtl/mfh_ctb.sv
 CTB_TB      := dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv
 CTB_PROPS   := formal/ctb/ctb_addr_props.sv formal/ctb/ctb_dl_noloss.sv dv/ctb/tb_ctb_props.sv
-CTB_VFLAGS  := --binary --timing --assert -O2 -j 2 -Wno-fatal -Irtl -CFLAGS -O2
+CTB_VFLAGS  := --assert -O2 -Wno-fatal -Irtl -CFLAGS -O2
 CTB_SEED    ?= 1
+CTB_BENCHES := dl ul props
 
 .PHONY: test-ctb formal-ctb lint-ctb elab-ctb
 
 CTB_FORMAL_ADDR := small full_range full_routing full_skew full_address full_injective
 
-$(CTB_BUILD)/dl/Vtb_ctb: $(CTB_RTL) $(CTB_TB)
-	@mkdir -p $(@D)
-	verilator $(CTB_VFLAGS) --top-module tb_ctb -GWRITE_ROWS=1 -GSEED=$(CTB_SEED) -Mdir $(CTB_BUILD)/dl $(CTB_RTL) $(CTB_TB)
+$(CTB_BUILD)/dl/Vtb_ctb: $(CTB_RTL) $(CTB_TB) rtl/mfh_assert.svh dv/ctb/ctb.mk
+	+@$(call vl_build,$(@D),tb_ctb,$(CTB_VFLAGS) -GWRITE_ROWS=1 -GSEED=$(CTB_SEED) $(CTB_RTL) $(CTB_TB))
 
-$(CTB_BUILD)/ul/Vtb_ctb: $(CTB_RTL) $(CTB_TB)
-	@mkdir -p $(@D)
-	verilator $(CTB_VFLAGS) --top-module tb_ctb -GWRITE_ROWS=0 -GSEED=$(CTB_SEED) -Mdir $(CTB_BUILD)/ul $(CTB_RTL) $(CTB_TB)
+$(CTB_BUILD)/ul/Vtb_ctb: $(CTB_RTL) $(CTB_TB) rtl/mfh_assert.svh dv/ctb/ctb.mk
+	+@$(call vl_build,$(@D),tb_ctb,$(CTB_VFLAGS) -GWRITE_ROWS=0 -GSEED=$(CTB_SEED) $(CTB_RTL) $(CTB_TB))
 
-$(CTB_BUILD)/props/Vtb_ctb_props: $(CTB_RTL) $(CTB_PROPS)
-	@mkdir -p $(@D)
-	verilator $(CTB_VFLAGS) --top-module tb_ctb_props -GSEED=$(CTB_SEED) -Mdir $(CTB_BUILD)/props \
-	  $(CTB_RTL) $(CTB_PROPS)
+$(CTB_BUILD)/props/Vtb_ctb_props: $(CTB_RTL) $(CTB_PROPS) rtl/mfh_assert.svh dv/ctb/ctb.mk
+	+@$(call vl_build,$(@D),tb_ctb_props,$(CTB_VFLAGS) -GSEED=$(CTB_SEED) $(CTB_RTL) $(CTB_PROPS))
 
-# Every bench runs even when one fails. A bench that stops without naming a
-# failed test (an assertion or the watchdog) is reported as a failure.
-test-ctb: $(CTB_BUILD)/dl/Vtb_ctb $(CTB_BUILD)/ul/Vtb_ctb $(CTB_BUILD)/props/Vtb_ctb_props
-	@status=0; log=$(CTB_BUILD)/test.log; : > $$log; \
-	for bench in dl/Vtb_ctb ul/Vtb_ctb props/Vtb_ctb_props; do \
-	  part=$(CTB_BUILD)/$$(dirname $$bench).log; \
-	  $(CTB_BUILD)/$$bench +verilator+seed+$(CTB_SEED) > $$part 2>&1 || { \
-	    status=1; grep -q '^FAIL ' $$part || \
-	      echo "FAIL ctb_$$(dirname $$bench)_bench stopped, see $$part" >> $$part; }; \
-	  grep -v -E '^[0-9]+ passed, [0-9]+ failed' $$part; cat $$part >> $$log; \
-	done; \
-	echo "$$(grep -c '^PASS ' $$log) passed, $$(grep -c '^FAIL ' $$log) failed"; \
-	exit $$status
+# The three benches run side by side under make -j, and every one runs when another fails
+$(CTB_BUILD)/dl.log $(CTB_BUILD)/ul.log: $(CTB_BUILD)/%.log: $(CTB_BUILD)/%/Vtb_ctb FORCE
+	@$(call bench_run,$< +verilator+seed+$(CTB_SEED),$@,ctb_$*)
+
+$(CTB_BUILD)/props.log: $(CTB_BUILD)/props/Vtb_ctb_props FORCE
+	@$(call bench_run,$< +verilator+seed+$(CTB_SEED),$@,ctb_props)
+
+test-ctb: $(addprefix $(CTB_BUILD)/,$(addsuffix .log,$(CTB_BENCHES)))
+	@$(call bench_total,$^)
 
 TEST_TARGETS += test-ctb
+COVERAGE_LOGS += $(addprefix $(CTB_BUILD)/,$(addsuffix .log,$(CTB_BENCHES)))
 
 # Address proofs are combinational, so one step covers every placement. The
-# DL element proof is bounded, its depth is set in ctb_dl_noloss.sby.
-formal-ctb:
-	mkdir -p $(CTB_BUILD)/formal
-	cd formal/ctb && for task in $(CTB_FORMAL_ADDR); do \
-	  TMPDIR=/tmp sby -f -d ../../$(CTB_BUILD)/formal/addr_$$task ctb_addr.sby $$task || exit 1; \
-	done
-	cd formal/ctb && TMPDIR=/tmp sby -f -d ../../$(CTB_BUILD)/formal/noloss ctb_dl_noloss.sby bmc
+# DL element proof is bounded, its depth is set in ctb_dl_noloss.sby. Each task
+# runs on its own, so make -j runs them side by side.
+CTB_PROOFS := $(addprefix addr_,$(CTB_FORMAL_ADDR)) noloss_bmc
+
+$(CTB_BUILD)/formal/%.result: FORCE
+	@mkdir -p $(@D)
+	@proof=$*; sby_file=ctb_addr.sby; [ $${proof%%_*} = noloss ] && sby_file=ctb_dl_noloss.sby; \
+	log=$(@D)/$*.log; start=$$(date +%s); \
+	if (cd formal/ctb && TMPDIR=/tmp sby -f -d $(CURDIR)/$(@D)/$* $$sby_file $${proof#*_}) \
+	     > $$log 2>&1 && grep -q "DONE (PASS" $$log; then \
+	  echo "PASS ctb_$* $$(( $$(date +%s) - start )) s" > $@; \
+	else \
+	  echo "FAIL ctb_$* see $$log" > $@; \
+	fi
+
+formal-ctb: $(addprefix $(CTB_BUILD)/formal/,$(addsuffix .result,$(CTB_PROOFS)))
+	@cat $^; ! grep -q '^FAIL ' $^
+
+FORMAL_TARGETS += formal-ctb
 
 # Lint and elaboration of the buffer alone, for each shipped configuration
 CTB_MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib; \

@@ -1,4 +1,4 @@
-# Play-out bound proof, run outside CI. Included from the top Makefile.
+# Play-out bound proof. Included from the top Makefile.
 
 PLAYOUT_FORMAL_BUILD := build/formal/playout
 
@@ -7,16 +7,17 @@ PLAYOUT_FORMAL_BUILD := build/formal/playout
 # Bounded proof at depth 45 and the cover run that shows its cases are
 # reached. Either one failing, or not deciding, fails the target. Sby runs
 # from the proof's directory, where its file list is rooted.
-formal-playout:
-	@mkdir -p $(PLAYOUT_FORMAL_BUILD)
-	@status=0; \
-	for task in prove cover; do \
-	  if (cd formal/playout && TMPDIR=/tmp sby -f -d $(CURDIR)/$(PLAYOUT_FORMAL_BUILD)/$$task \
-	       playout_bound.sby $$task) > $(PLAYOUT_FORMAL_BUILD)/$$task.log 2>&1 && \
-	     grep -q "DONE (PASS" $(PLAYOUT_FORMAL_BUILD)/$$task.log; then \
-	    echo "PASS playout_bound_$$task"; \
-	  else \
-	    echo "FAIL playout_bound_$$task see $(PLAYOUT_FORMAL_BUILD)/$$task.log"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+$(PLAYOUT_FORMAL_BUILD)/%.result: FORCE
+	@mkdir -p $(@D)
+	@log=$(@D)/$*.log; start=$$(date +%s); \
+	if (cd formal/playout && TMPDIR=/tmp sby -f -d $(CURDIR)/$(@D)/$* playout_bound.sby $*) \
+	     > $$log 2>&1 && grep -q "DONE (PASS" $$log; then \
+	  echo "PASS playout_bound_$* $$(( $$(date +%s) - start )) s" > $@; \
+	else \
+	  echo "FAIL playout_bound_$* see $$log" > $@; \
+	fi
+
+formal-playout: $(PLAYOUT_FORMAL_BUILD)/prove.result $(PLAYOUT_FORMAL_BUILD)/cover.result
+	@cat $^; ! grep -q '^FAIL ' $^
+
+FORMAL_TARGETS += formal-playout

@@ -74,15 +74,18 @@ issues).
 
 ## Running
 
-The test command is `make lint test elab mutants`, which is what CI runs.
+The test command is `make lint test elab mutants coverage formal`, which is what CI
+runs. Builds and test runs go side by side on `JOBS` jobs, the core count unless it
+is set (`make test JOBS=2`).
 
 | target | what it does |
 |---|---|
-| make lint | Verilator -Wall and slang on the full-size and 64-PRB builds |
-| make test | every unit test and the top-level tests, one total line |
+| make lint | Verilator -Wall and slang on the full-size and 64-PRB builds, and the Verible format check of every RTL file |
+| make test | every unit test and the top-level tests, each bench built once, one total line |
 | make elab | Yosys read_slang on the whole design, fails on a latch, loop, undriven or multiply driven net |
-| make mutants | planted one-line faults, run against the tests of units whose own tests pass |
-| make formal | SymbiYosys proofs (outside CI) |
+| make mutants | planted one-line faults, each built into its row's unit bench and run there, for units whose own tests pass |
+| make coverage | line and branch coverage of rtl/ over the unit and top-level tests against 90%, and the test plan's cover points (exclusions in dv/coverage/exclusions.tsv) |
+| make formal | every SymbiYosys proof |
 | make model | Murphi models of the slot rings (outside CI, needs the rumur package) |
 | make synth | full-size synthesis on ASAP7 with timing and the rotator area share (outside CI) |
 | make pnr | place and route on ASAP7 at MAX_PRB_P = 64 from the same config (outside CI) |
