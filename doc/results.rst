@@ -8,10 +8,19 @@ Synthesis
 (``MAX_PRB_P = 275``) from ``syn/config.mk`` and ``syn/constraints.sdc``. Yosys
 reads the RTL through slang with ``SYNTHESIS`` defined, and the RAM wrapper
 maps every bank to ``fakeram7_2048x39`` macros. The netlist is then timed in
-OpenSTA with ideal wires at the slow (WC) and fast (BC) corners, and
-``syn/report.py`` prints the figures below from the Yosys statistics and the
-timing report. It fails on a figure it cannot read, on a rotator share of 15%
-or more, and on negative setup slack at WC.
+OpenSTA with ideal wires and ideal clocks at the slow (WC) and fast (BC)
+corners, and ``syn/report.py`` prints the figures below from the Yosys
+statistics, the elaborated design and the timing reports. It fails on a
+figure it cannot read, on a rotator share of 15% or more, on negative setup
+slack at WC, on a flop array over 4,096 bits and on any latch.
+
+Every unit below ``mfh_top``, the symbol generator, the configuration check
+and every ``mfh_rotator`` is kept as a module of its own
+(``syn/keep_units.tcl``), so that cells, area and paths can be read per unit.
+Yosys therefore optimizes each unit alone, and a constant that the top level
+feeds into a unit is not propagated into it. The rotator share is the summed
+area of the rotator modules over the standard-cell area of the whole block,
+macros excluded.
 
 The constraints have one 320 MHz clock (3,125 ps) with 50 ps of uncertainty.
 Every input and output has a maximum delay of 30% of the period. The minimum
@@ -20,10 +29,13 @@ Before placement the synchronized reset is a single unbuffered net to every
 flop, so paths launched by the reset synchronizer are excluded until clock
 tree synthesis (``syn/reset_timing.tcl``).
 
-We keep every ``mfh_rotator`` instance as a module of its own
-(``syn/keep_rotators.tcl``), so that its cell area can be read from the
-statistics. The rotator share is the summed area of those modules over the
-standard-cell area of the whole block, macros excluded.
+We ran ``make synth`` on a copy of the tree with the uplink units
+(``mfh_ul_ctx`` with ``mfh_ul_intake``, ``mfh_ul_sched``, ``mfh_pacer`` and
+``mfh_egress``) wired in ``mfh_top``, so all four data rotators and their
+four enable rotators are live. Synthesis took 16 minutes on a shared 8-core
+machine. ``make synth-units`` ran on an earlier copy of the tree, in which
+the uplink units were wired but their RTL was still changing, so its table
+differs from the full-size one in those units as well.
 
 .. list-table:: make synth, full size
    :header-rows: 1
@@ -31,54 +43,339 @@ standard-cell area of the whole block, macros excluded.
    * - figure
      - value
    * - standard cells
-     - 146,588
+     - 260,292
    * - standard-cell area
-     - 20,057.6 um2
+     - 34,136.1 um2
    * - macro area
-     - 322,314.3 um2
-   * - rotator instances
-     - 4
+     - 537,305.1 um2
+   * - rotator instances (four data, four enable)
+     - 8
    * - rotator area
-     - 960.6 um2
+     - 1,959.4 um2
    * - rotator share (limit under 15%)
-     - 4.79%
+     - 5.74%
    * - worst setup slack at WC
-     - +462.3 ps
+     - +542.9 ps
+   * - worst hold slack at WC
+     - +17.2 ps
+   * - worst setup slack at BC
+     - +890.2 ps
    * - worst hold slack at BC
-     - -47.4 ps
+     - -42.6 ps
 
-The figures were measured on the design as committed with the uplink
-scheduler, pacer and egress framer not yet built. The top level ties the
-uplink buffer's requests to zero, so Yosys removes that buffer with its banks
-and rotators, and the table covers the downlink path alone: 48 banks of two
-``fakeram7_2048x39`` each, one ``fakeram7_256x32`` for the section table, the
-downlink write and read rotators and their two 16-lane enable rotators. The
-worst setup path is the APB read multiplexer from ``paddr_i`` to
-``prdata_o``, which sits between the 30% input and output budgets. Hold slack
+The worst setup path is the APB read multiplexer from ``paddr_i`` to
+``prdata_o``, which sits between the 30% input and output budgets. The worst
+path between flops has +644.8 ps. It runs from the scheduler's section-done
+register through the egress framer and the UL contexts into the combiner
+intake and back into a context's pending bits. The worst hold paths at BC
+run from the UL buffer's write data register into its bank macros. Hold
 before clock tree synthesis is reported but not checked, because hold is
-repaired in layout. Synthesis took about 16 minutes on a shared 8-core
-machine.
+repaired in layout.
+
+Units
+~~~~~
+
+The unit table counts standard cells and their area with every module below
+the unit, macros excluded, and the flops among those cells. The largest flop
+array is the widest register of the unit as elaborated, counted over all its
+fields and unpacked elements, or an inferred memory that the flow maps to
+flops. The SRAM banks are macros and do not count. ``make synth`` prints the
+table at full size. ``make synth-units`` synthesizes the same block at
+``MAX_PRB_P = 64``, prints the table again and checks every layout unit
+against 40,000 cells (see Layout). Only the corner-turn buffers depend on the
+carrier.
+
+.. list-table:: Units at full size (make synth, ``MAX_PRB_P = 275``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flops
+     - largest flop array (bits)
+   * - ``mfh_ctb`` (``u_dl_ctb``)
+     - 45,411
+     - 5,589.0
+     - 5,241
+     - ``u_rdbuf.mem_q``, 3,078
+   * - ``mfh_ctb`` (``u_ul_ctb``)
+     - 40,039
+     - 5,033.5
+     - 5,216
+     - ``u_rdbuf.mem_q``, 3,078
+   * - ``mfh_timebase`` (``u_timebase``)
+     - 38,143
+     - 4,931.8
+     - 5,015
+     - ``ring_instant_q``, 2,560
+   * - ``mfh_ingress`` (``u_ingress``)
+     - 9,651
+     - 2,168.7
+     - 4,499
+     - ``beat_data_q``, 2,076
+   * - ``mfh_sect_table`` (``u_sect_table``)
+     - 25,941
+     - 3,353.2
+     - 3,833
+     - ``received_q``, 1,728
+   * - ``mfh_playout`` (``u_playout``)
+     - 3,137
+     - 459.0
+     - 629
+     - ``pre_data_q``, 512
+   * - ``mfh_regs`` (``u_regs``)
+     - 33,980
+     - 4,323.7
+     - 4,105
+     - ``shadow_q``, 1,316
+   * - ``mfh_ul_ctx`` (``u_ul_ctx``)
+     - 11,320
+     - 1,699.5
+     - 2,251
+     - ``u_intake.beat_data_q``, 512
+   * - ``mfh_ul_sched`` (``u_ul_sched``)
+     - 35,626
+     - 4,113.0
+     - 2,359
+     - ``progress_q``, 576
+   * - ``mfh_pacer`` (``u_pacer``)
+     - 915
+     - 105.8
+     - 18
+     - ``bucket_q``, 18
+   * - ``mfh_egress`` (``u_egress``)
+     - 16,067
+     - 2,351.8
+     - 3,275
+     - ``out_data_q``, 1,536
+   * - ``mfh_top`` own logic
+     - 62
+     - 7.2
+     - 2
+     - ``u_rst_sync.sync_q``, 2
+   * - whole block
+     - 260,292
+     - 34,136.1
+     - 36,443
+     - largest above
+
+.. list-table:: Units at the layout size (make synth-units, ``MAX_PRB_P = 64``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flops
+     - largest flop array (bits)
+   * - ``mfh_ctb`` (``u_dl_ctb``)
+     - 44,417
+     - 5,529.6
+     - 5,153
+     - ``u_rdbuf.mem_q``, 3,078
+   * - ``mfh_ctb`` (``u_ul_ctb``)
+     - 37,757
+     - 4,875.1
+     - 5,118
+     - ``u_rdbuf.mem_q``, 3,078
+   * - ``mfh_timebase`` (``u_timebase``)
+     - 37,731
+     - 4,912.9
+     - 5,015
+     - ``ring_instant_q``, 2,560
+   * - ``mfh_ingress`` (``u_ingress``)
+     - 9,772
+     - 2,172.6
+     - 4,499
+     - ``beat_data_q``, 2,076
+   * - ``mfh_sect_table`` (``u_sect_table``)
+     - 25,746
+     - 3,381.2
+     - 3,833
+     - ``received_q``, 1,728
+   * - ``mfh_playout`` (``u_playout``)
+     - 3,137
+     - 459.0
+     - 629
+     - ``pre_data_q``, 512
+   * - ``mfh_regs`` (``u_regs``)
+     - 33,980
+     - 4,323.7
+     - 4,105
+     - ``shadow_q``, 1,316
+   * - ``mfh_ul_ctx`` (``u_ul_ctx``)
+     - 12,480
+     - 1,812.0
+     - 2,251
+     - ``u_intake.beat_data_q``, 512
+   * - ``mfh_ul_sched`` (``u_ul_sched``)
+     - 35,718
+     - 4,114.1
+     - 2,361
+     - ``progress_q``, 576
+   * - ``mfh_pacer`` (``u_pacer``)
+     - 779
+     - 89.1
+     - 18
+     - ``bucket_q``, 18
+   * - ``mfh_egress`` (``u_egress``)
+     - 16,327
+     - 2,348.6
+     - 3,263
+     - ``out_data_q``, 1,536
+   * - ``mfh_top`` own logic
+     - 62
+     - 7.2
+     - 2
+     - ``u_rst_sync.sync_q``, 2
+   * - whole block
+     - 257,906
+     - 34,025.1
+     - 36,247
+     - largest above
+
+Every unit keeps its largest flop array under 4,096 bits. The widest is the
+read buffer of each corner-turn buffer (six entries of 513 bits, 3,078 bits).
+
+Flagged paths
+~~~~~~~~~~~~~
+
+Two sums were flagged as possibly tight at 320 MHz: the three-term add of
+``PLAYOUT_ADVANCE``, ``RX_EARLY`` and the step holdoff into ``align_offset_q``
+in the symbol generator, and ``drain_q = 50 x bytes_q`` (three shifted terms)
+in the configuration check. ``syn/paths.tcl`` times the worst setup path at
+WC into each of these registers, into every flop of the two modules, and
+from the operands' registers alone. It also times the worst path between any
+two flops of the block, and ``make synth`` prints the results. The flow keeps
+register names on the flop instances, which is how the endpoints are found.
+
+.. list-table:: Setup slack at WC after synthesis (make synth)
+   :header-rows: 1
+
+   * - endpoint
+     - worst path starts at
+     - slack
+     - margin of 3,125 ps
+   * - any flop of ``u_timebase/u_gen`` (``period_less_one_q``)
+     - ``u_regs`` pending set
+     - +1,904.3 ps
+     - 61%
+   * - ``u_gen/align_offset_q`` (three-term add)
+     - ``u_regs`` active set
+     - +2,060.8 ps
+     - 66%
+   * - ``u_gen/dividend_q``
+     - ``u_gen/align_time_q``
+     - +2,131.8 ps
+     - 68%
+   * - any flop of ``u_regs/u_check`` (``term_q``)
+     - ``u_check/index_q``
+     - +1,842.5 ps
+     - 59%
+   * - ``u_check/bytes_q``
+     - ``u_check/index_q``
+     - +1,926.0 ps
+     - 62%
+   * - ``u_check/drain_q``, any start
+     - ``u_check/index_q``
+     - +1,851.1 ps
+     - 59%
+   * - ``u_check/drain_q`` from ``u_check/bytes_q`` (50 x bytes)
+     - ``u_check/bytes_q``
+     - +1,944.5 ps
+     - 62%
+
+Both sums leave about 60% of the period, well above the 10% margin below
+which they would have been pipelined, so neither was changed. The three-term
+add reaches its register after 980 ps. The worst paths into the
+configuration check come from the symbol index through the offset table
+multiplexer and the rule compare into the register enables, not from its
+sums. These are ideal-wire figures, and placement will add wire delay.
 
 Layout
 ------
 
-``make pnr`` runs the same config and constraints through placement, clock
-tree synthesis and routing at ``MAX_PRB_P = 64``, where the wrapper maps a
-bank to three ``fakeram7_256x32`` macros. ``syn/report.py`` then checks the
+``make pnr`` lays the block out unit by unit at ``MAX_PRB_P = 64``, from the
+same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``. The whole
+block has 257,906 cells at 64 PRBs (``make synth-units``), because only the
+macros shrink with the carrier, and a layout is held to 40,000 cells. Every
+instance in ``PNR_UNITS`` (``syn/syn.mk``) is laid out alone as its own top,
+with the parameters it has in ``mfh_top``, in a work folder of its own
+(``build/pnr/<instance>``). ``make pnr-<instance>`` runs one unit and ``make
+pnr`` runs them all, one at a time, and prints one line per unit. For each
+unit ``syn/report.py`` checks the synthesized cell count against 40,000, the
 router's DRC count, that every signal net has wires, and the setup and hold
-slack at both corners with extracted parasitics.
+slack at both corners with extracted parasitics. ``make synth-units`` fails
+when a unit of the block is in no layout unit, or when a unit laid out at
+the block's own size has 40,000 cells or more.
 
-The layout has not been completed, so no layout figure is claimed. At
-64 PRBs the synthesized block still has 144,427 cells, because only the
-macros shrink with the carrier. A smaller carrier therefore does not bring
-the block under 40,000 cells, and the layout has to be split by unit
-instead, which is not built yet. A run of ``make pnr`` got through
-synthesis, floorplan (176,592 um2 core at 40% utilization, 145 macros placed)
-and into global placement before it was stopped. The flow itself was checked
-on a reduced corner-turn buffer alone (``LANES_P = 4``, 8 PRBs, 9,500 cells)
-through floorplan, placement, clock tree synthesis with the reset exception
-removed, and global route. Its detailed route was stopped at 80% to free
-memory.
+The downlink buffer keeps 44,417 cells at 64 PRBs, because its bank
+multiplexers, pipeline registers and read buffer do not depend on the
+carrier. It is therefore laid out with ``LANES_P = 8`` (8 banks per slot and
+8 layers, 72 macros), where it has 21,855 cells (``make
+pnr-synth-u_dl_ctb``). The uplink buffer is the same module and is laid out
+with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
+
+.. list-table:: Layout units at 64 PRBs
+   :header-rows: 1
+
+   * - instance
+     - module and parameters
+     - cells
+     - measured by
+   * - ``u_dl_ctb``
+     - ``mfh_ctb``, ``SLOTS = 3``, ``WRITE_ROWS = 1``, ``LANES_P = 8``
+     - 21,855
+     - ``make pnr-synth-u_dl_ctb``
+   * - ``u_ul_ctb``
+     - ``mfh_ctb``, ``SLOTS = 2``, ``WRITE_ROWS = 0``
+     - 37,757
+     - ``make synth-units``
+   * - ``u_timebase``
+     - ``mfh_timebase``
+     - 37,731
+     - ``make synth-units``
+   * - ``u_ingress``
+     - ``mfh_ingress``
+     - 9,772
+     - ``make synth-units``
+   * - ``u_sect_table``
+     - ``mfh_sect_table``
+     - 25,746
+     - ``make synth-units``
+   * - ``u_playout``
+     - ``mfh_playout``
+     - 3,137
+     - ``make synth-units``
+   * - ``u_regs``
+     - ``mfh_regs``
+     - 33,980
+     - ``make synth-units``
+   * - ``u_ul_ctx``
+     - ``mfh_ul_ctx``
+     - 12,480
+     - ``make synth-units``
+   * - ``u_ul_sched``
+     - ``mfh_ul_sched``
+     - 35,718
+     - ``make synth-units``
+   * - ``u_pacer``
+     - ``mfh_pacer``
+     - 779
+     - ``make synth-units``
+   * - ``u_egress``
+     - ``mfh_egress``
+     - 16,327
+     - ``make synth-units``
+
+No layout of the split has been run, so no layout figure is claimed, and
+the smallest units have not been tried through floorplan and power grid.
+The top level's own logic (the reset synchronizer and 62 cells in all) is
+not laid out. Paths between units are timed in a unit's layout only against
+the port budgets of the shared constraints, 30% of the period on each side,
+so a path that crosses a unit combinationally gets 40% of the period there.
+The worst path between flops in ``make synth`` crosses the egress framer and
+the UL contexts that way. The gate-level run of the netlist from X in Icarus
+has not been run.
 
 Mutation testing
 ----------------

@@ -6,19 +6,21 @@ SYN_DIR  := $(abspath $(dir $(DESIGN_CONFIG)))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
 # SOURCES
-# make synth builds the full carrier, make pnr passes MAX_PRB=64.
-export MAX_PRB ?= 275
+# make synth builds the full carrier, make synth-units and make pnr pass
+# MAX_PRB=64. A unit laid out alone gets its own parameters in UNIT_PARAMS.
+export MAX_PRB     ?= 275
+export UNIT_PARAMS ?=
 
 export VERILOG_FILES ?= $(addprefix $(REPO_DIR)/,$(shell sed -e 's://.*::' -e 's:#.*::' $(REPO_DIR)/rtl/mfh_top.f))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
 export VERILOG_DEFINES      = -D SYNTHESIS
-export VERILOG_TOP_PARAMS   = MAX_PRB_P $(MAX_PRB)
+export VERILOG_TOP_PARAMS   = MAX_PRB_P $(MAX_PRB) $(UNIT_PARAMS)
 export SDC_FILE             = $(SYN_DIR)/constraints.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
-export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_rotators.tcl
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_units.tcl
 export ADDER_MAP_FILE         =
 export TMPDIR                 = /tmp
 

@@ -7,7 +7,11 @@ import sys
 from pathlib import Path
 
 ROTATOR_SHARE_LIMIT = 15.0  # percent of standard-cell area, macros excluded
+FLOP_ARRAY_LIMIT = 4096  # bits in one register or inferred memory
+PNR_CELL_LIMIT = 40000  # standard cells of one layout
 MACRO_PREFIX = "fakeram"
+FLOP_PREFIXES = ("DFF", "SDF")
+LATCH_PREFIXES = ("DHL", "DLL")
 
 
 class ParseError(Exception):
@@ -25,13 +29,19 @@ def need(match, what, source):
     return match
 
 
+def instance_path(module):
+    """slang names a parameterized instance <module>$<instance path>."""
+    return module.partition("$")[2] or module
+
+
 # SYNTHESIS STATISTICS
 def parse_stat(path):
-    """Per module: local area, local cell count, macro counts, submodule counts."""
+    """Per module: local area, cells by type, macro counts, submodule counts."""
     text = path.read_text()
     modules = {}
     for block in re.split(r"^=== ", text, flags=re.M)[1:]:
         name, _, body = block.partition(" ===")
+        name = name.lstrip("\\")
         if name == "design hierarchy":
             continue
         area = need(re.search(r"Chip area for (?:top )?module '\\?(.+?)': ([0-9.]+)", body),
@@ -40,16 +50,20 @@ def parse_stat(path):
             raise ParseError(f"{path}: area line names {area.group(1)}, block is {name}")
         cells = need(re.search(r"^\s+(\d+)\s+\S+\s+cells$", body, flags=re.M),
                      f"cell count of {name}", path)
-        macros = {m.group(2): int(m.group(1)) for m in
-                  re.finditer(rf"^\s+(\d+)\s+\S+\s+({MACRO_PREFIX}\S+)$", body, flags=re.M)}
+        types = {m.group(2): int(m.group(1)) for m in
+                 re.finditer(r"^\s+(\d+)\s+[0-9.eE+-]+\s+(\w+_ASAP7\w*|\w*fakeram\w*)$",
+                              body, flags=re.M)}
+        if sum(types.values()) != int(cells.group(1)):
+            raise ParseError(f"{path}: cell types of {name} do not add up to its cell count")
+        macros = {cell: count for cell, count in types.items() if cell.startswith(MACRO_PREFIX)}
         subs = {}
         sub_part = re.search(r"submodules\n((?:\s+\d+\s+-\s+\S+\n)+)", body)
         if sub_part:
             for line in sub_part.group(1).splitlines():
                 count, _, sub = line.split()
-                subs[sub] = int(count)
+                subs[sub.lstrip("\\")] = int(count)
         modules[name] = {"area": float(area.group(2)), "cells": int(cells.group(1)),
-                         "macros": macros, "subs": subs}
+                         "types": types, "macros": macros, "subs": subs}
     if not modules:
         raise ParseError(f"{path}: no module statistics")
     return modules
@@ -70,7 +84,7 @@ def macro_areas(lib_dir, names):
 
 
 def totals(modules, name, macro_area):
-    """Area, cells and macro area of a module with everything below it."""
+    """Area, standard cells, macro area, flops and latches of a module and everything below."""
     module = modules.get(name)
     if module is None:
         raise ParseError(f"no statistics for module {name}")
@@ -82,12 +96,15 @@ def totals(modules, name, macro_area):
             raise ParseError(f"no library area for {macro}")
         macros += count * macro_area[macro]
         cells -= count
+    flops = sum(n for cell, n in module["types"].items() if cell.startswith(FLOP_PREFIXES))
+    latches = sum(n for cell, n in module["types"].items() if cell.startswith(LATCH_PREFIXES))
+    result = {"area": area, "cells": cells, "macro_area": macros, "flops": flops,
+              "latches": latches}
     for sub, count in module["subs"].items():
-        sub_area, sub_cells, sub_macros = totals(modules, sub, macro_area)
-        area += count * sub_area
-        cells += count * sub_cells
-        macros += count * sub_macros
-    return area, cells, macros
+        below = totals(modules, sub, macro_area)
+        for key in result:
+            result[key] += count * below[key]
+    return result
 
 
 def instance_counts(modules, name, factor=1, counts=None):
@@ -96,6 +113,120 @@ def instance_counts(modules, name, factor=1, counts=None):
         counts[sub] = counts.get(sub, 0) + factor * count
         instance_counts(modules, sub, factor * count, counts)
     return counts
+
+
+# FLOP ARRAYS
+def parse_registers(path):
+    """Bits per register and per inferred memory of every module, as elaborated.
+
+    A register is every flop bit of one declared variable, whatever its
+    unpacked indices or struct fields, so a split array still counts whole.
+    """
+    text = path.read_text()
+    registers = {}
+    for block in re.split(r"^module ", text, flags=re.M)[1:]:
+        name = block.split("\n", 1)[0].strip().lstrip("\\")
+        bits = {}
+        for cell in re.finditer(r"^  cell \$\w*dff\w* (\S+)\n(.*?)^  end$", block,
+                                flags=re.M | re.S):
+            width = need(re.search(r"^\s+parameter \\WIDTH (\d+)$", cell.group(2), flags=re.M),
+                         f"width of {cell.group(1)} in {name}", path)
+            if cell.group(1).startswith("$driver$"):
+                signal = cell.group(1)[len("$driver$"):]
+            else:
+                signal = need(re.search(r"^\s+connect \\Q \\?(\S+)", cell.group(2), flags=re.M),
+                              f"output of {cell.group(1)} in {name}", path).group(1)
+            base = re.split(r"[.\[]", signal, maxsplit=1)[0]
+            bits[base] = bits.get(base, 0) + int(width.group(1))
+        for memory in re.finditer(r"^  memory width (\d+) size (\d+) \\?(\S+)$", block,
+                                  flags=re.M):
+            bits[memory.group(3)] = int(memory.group(1)) * int(memory.group(2))
+        registers[name] = bits
+    if not registers:
+        raise ParseError(f"{path}: no modules")
+    return registers
+
+
+def largest_register(registers, root, excluded=()):
+    """Largest register or memory below an instance path, outside the excluded paths."""
+    best = ("-", 0)
+    for module, bits in registers.items():
+        path = instance_path(module)
+        if path != root and not path.startswith(root + "."):
+            continue
+        if any(path == other or path.startswith(other + ".") for other in excluded):
+            continue
+        for register, size in bits.items():
+            if size > best[1]:
+                best = (f"{path[len(root) + 1:]}.{register}".lstrip("."), size)
+    return best
+
+
+# UNIT TABLE
+def unit_rows(modules, registers, top, macro_area):
+    """One row per kept module directly below the top, then the top's own logic."""
+    rows = []
+    for sub, count in sorted(modules[top]["subs"].items(), key=lambda item: instance_path(item[0])):
+        if count != 1:
+            raise ParseError(f"module {sub} is placed {count} times under {top}")
+        figures = totals(modules, sub, macro_area)
+        figures["array"] = largest_register(registers, instance_path(sub))
+        figures["instance"] = instance_path(sub).rpartition(".")[2]
+        figures["label"] = f"{sub.partition('$')[0]} ({figures['instance']})"
+        rows.append(figures)
+    own = dict(modules[top], subs={})
+    figures = totals({top: own}, top, macro_area)
+    kept = [instance_path(sub) for sub in modules[top]["subs"]]
+    figures["array"] = largest_register(registers, top, kept)
+    figures["label"] = f"{top} (own logic)"
+    figures["instance"] = top
+    rows.append(figures)
+    return rows
+
+
+def print_unit_table(rows, whole):
+    header = ("unit", "cells", "area (um2)", "flops", "largest flop array (bits)")
+    lines = [(row["label"], f"{row['cells']}", f"{row['area'] - row['macro_area']:.1f}",
+              f"{row['flops']}", f"{row['array'][0]} ({row['array'][1]})") for row in rows]
+    lines.append(("whole block", f"{whole['cells']}",
+                  f"{whole['area'] - whole['macro_area']:.1f}", f"{whole['flops']}", ""))
+    widths = [max(len(line[i]) for line in [header] + lines) for i in range(len(header))]
+    for line in [header] + lines:
+        print("  ".join(f"{field:<{widths[i]}}" for i, field in enumerate(line)).rstrip())
+
+
+def unit_failures(rows, whole, layout_units=()):
+    """Flop arrays, latches, and every unit's place in the layout split.
+
+    A layout unit named <instance>:reduced is laid out at a smaller size than
+    the block's, and its own run checks its cell count.
+    """
+    failures = []
+    for row in rows:
+        if row["array"][1] > FLOP_ARRAY_LIMIT:
+            failures.append(f"{row['label']}: {row['array'][0]} is {row['array'][1]} bits, "
+                            f"over {FLOP_ARRAY_LIMIT}")
+    if whole["latches"]:
+        failures.append(f"{whole['latches']} latches in the netlist")
+    if not layout_units:
+        return failures
+    by_instance = {row["instance"]: row for row in rows}
+    split = dict(unit.partition(":")[::2] for unit in layout_units)
+    failures += [f"{row['label']} is in no layout unit" for row in rows[:-1]
+                 if row["instance"] not in split]
+    for unit, size in split.items():
+        if unit not in by_instance:
+            failures.append(f"layout unit {unit} is not a kept module of the block")
+        elif size != "reduced" and by_instance[unit]["cells"] >= PNR_CELL_LIMIT:
+            failures.append(f"layout unit {unit} has {by_instance[unit]['cells']} cells, "
+                            f"not under {PNR_CELL_LIMIT}")
+    return failures
+
+
+def size_failures(whole, top):
+    if whole["cells"] >= PNR_CELL_LIMIT:
+        return [f"{top} has {whole['cells']} cells, not under {PNR_CELL_LIMIT}"]
+    return []
 
 
 def parse_timing(path):
@@ -110,38 +241,73 @@ def parse_timing(path):
     return slack
 
 
-def synth(work, top, lib_dir):
+def parse_paths(path):
+    """Worst setup slack at WC into each register group, as printed by paths.tcl."""
+    groups = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == "group":
+            if len(fields) != 4 or fields[2] == "none":
+                raise ParseError(f"{path}: no timed path into {' '.join(fields[1:2])}")
+            groups.append((fields[1], float(fields[2]), fields[3]))
+    if not groups:
+        raise ParseError(f"{path}: no register groups")
+    return groups
+
+
+def print_rows(rows):
+    width = max(len(label) for label, _ in rows)
+    for label, value in rows:
+        print(f"{label:<{width}}  {value}")
+
+
+def unit_report(work, top, lib_dir, layout_units):
     dirs = run_dirs(work, top)
     modules = parse_stat(dirs["reports"] / "synth_stat.txt")
+    registers = parse_registers(dirs["results"] / "1_1_yosys_canonicalize.rtlil")
     macro_area = macro_areas(lib_dir, {name for module in modules.values()
                                        for name in module["macros"]})
-    area, cells, macros = totals(modules, top, macro_area)
-    std_area = area - macros
+    whole = totals(modules, top, macro_area)
+    rows = unit_rows(modules, registers, top, macro_area)
+    print_unit_table(rows, whole)
+    return modules, macro_area, whole, unit_failures(rows, whole, layout_units)
+
+
+def synth(work, top, lib_dir):
+    dirs = run_dirs(work, top)
+    modules, macro_area, whole, failures = unit_report(work, top, lib_dir, ())
+    std_area = whole["area"] - whole["macro_area"]
 
     rotators = {name: count for name, count in instance_counts(modules, top).items()
                 if name.startswith("mfh_rotator")}
     if not rotators:
         raise ParseError("no mfh_rotator module kept in the netlist")
-    rotator_area = sum(count * totals(modules, name, macro_area)[0]
+    rotator_area = sum(count * totals(modules, name, macro_area)["area"]
                        for name, count in rotators.items())
     share = 100.0 * rotator_area / std_area
     slack = parse_timing(dirs["reports"] / "1_synth_timing.rpt")
+    paths = parse_paths(dirs["reports"] / "1_synth_paths.rpt")
 
     rows = [
-        ("standard cells", f"{cells}"),
+        ("standard cells", f"{whole['cells']}"),
         ("standard-cell area (um2)", f"{std_area:.1f}"),
-        ("macro area (um2)", f"{macros:.1f}"),
+        ("macro area (um2)", f"{whole['macro_area']:.1f}"),
         ("rotator instances", f"{sum(rotators.values())}"),
         ("rotator area (um2)", f"{rotator_area:.1f}"),
         ("rotator share (%)", f"{share:.2f}"),
     ]
     rows += [(f"worst {check} slack at {corner} (ps)", f"{value:.1f}")
              for (corner, check), value in sorted(slack.items(), reverse=True)]
-    width = max(len(label) for label, _ in rows)
-    for label, value in rows:
-        print(f"{label:<{width}}  {value}")
+    for group, value, start in paths:
+        end, _, begin = group.partition(",")
+        if group == "*,*":
+            label = "between flops"
+        else:
+            label = f"into {end} from {begin}" if begin else f"into {end}"
+        rows.append((f"setup slack at WC {label} (ps)", f"{value:.1f}, launched by {start}"))
+    print()
+    print_rows(rows)
 
-    failures = []
     if share >= ROTATOR_SHARE_LIMIT:
         failures.append(f"rotator share {share:.2f}% is not under {ROTATOR_SHARE_LIMIT}%")
     if slack[("WC", "setup")] < 0:
@@ -150,8 +316,11 @@ def synth(work, top, lib_dir):
 
 
 # LAYOUT
-def pnr(work, top):
+def pnr(work, top, lib_dir):
     dirs = run_dirs(work, top)
+    _, _, whole, failures = unit_report(work, top, lib_dir, ())
+    failures += size_failures(whole, top)
+    print()
     route_log = dirs["logs"] / "5_2_route.json"
     route = json.loads(route_log.read_text())
     key = "detailedroute__route__drc_errors"
@@ -168,11 +337,8 @@ def pnr(work, top):
     rows = [("router DRC violations", f"{drc}"), ("unrouted nets", f"{unrouted}")]
     rows += [(f"worst {check} slack at {corner} (ps)", f"{value:.1f}")
              for (corner, check), value in sorted(slack.items(), reverse=True)]
-    width = max(len(label) for label, _ in rows)
-    for label, value in rows:
-        print(f"{label:<{width}}  {value}")
+    print_rows(rows)
 
-    failures = []
     if drc:
         failures.append(f"{drc} router DRC violations")
     if unrouted:
@@ -183,14 +349,26 @@ def pnr(work, top):
 
 
 def main():
-    usage = "usage: report.py synth WORK_HOME DESIGN_NAME LIB_DIR | pnr WORK_HOME DESIGN_NAME"
-    if len(sys.argv) < 4 or sys.argv[1] not in ("synth", "pnr"):
+    usage = ("usage: report.py synth WORK_HOME DESIGN_NAME LIB_DIR\n"
+             "       report.py units WORK_HOME DESIGN_NAME LIB_DIR [INSTANCE[:reduced]...]\n"
+             "       report.py size WORK_HOME DESIGN_NAME LIB_DIR\n"
+             "       report.py pnr WORK_HOME DESIGN_NAME LIB_DIR")
+    args = sys.argv[1:]
+    if len(args) < 4 or args[0] not in ("synth", "units", "size", "pnr"):
         sys.exit(usage)
-    mode, work, top = sys.argv[1:4]
-    if mode == "synth" and len(sys.argv) != 5:
-        sys.exit(usage)
+    mode, work, top, lib_dir = args[:4]
     try:
-        failures = synth(work, top, sys.argv[4]) if mode == "synth" else pnr(work, top)
+        if mode == "synth" and len(args) == 4:
+            failures = synth(work, top, lib_dir)
+        elif mode == "units":
+            failures = unit_report(work, top, lib_dir, args[4:])[3]
+        elif mode == "size" and len(args) == 4:
+            _, _, whole, failures = unit_report(work, top, lib_dir, ())
+            failures += size_failures(whole, top)
+        elif mode == "pnr" and len(args) == 4:
+            failures = pnr(work, top, lib_dir)
+        else:
+            sys.exit(usage)
     except (OSError, ValueError, ParseError) as error:
         sys.exit(f"report.py: cannot read the {mode} results: {error}")
     for failure in failures:

@@ -1,26 +1,80 @@
 # SYNTHESIS AND LAYOUT
-# Both targets drive the stock OpenROAD flow in $(FLOW_HOME) from one config.
+# Every target drives the stock OpenROAD flow in $(FLOW_HOME) from one config.
 FLOW_HOME   ?= /opt/orfs/flow
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 SYN_TOP     ?= mfh_top
 SYN_CORES   ?= 2
 SYN_WORK    := $(CURDIR)/build/syn
+UNITS_WORK  := $(CURDIR)/build/syn_units
 PNR_WORK    := $(CURDIR)/build/pnr
 PNR_PRB     ?= 64
+ASAP7_NLDM  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-       DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$(SYN_TOP) NUM_CORES=$(SYN_CORES)
+       DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth pnr
+# LAYOUT UNITS
+# The block is too large to lay out whole even at 64 PRBs, because only the
+# macros shrink with the carrier. make pnr lays out each of these instances of
+# mfh_top alone, as its own top with the parameters it has there. The DL
+# buffer stays over 40,000 cells at 64 PRBs, so it is laid out with 8 lanes
+# (8 banks per slot, 8 layers). The UL buffer keeps all 16.
+PNR_UNITS := u_dl_ctb u_ul_ctb u_timebase u_ingress u_sect_table u_playout u_regs \
+             u_ul_ctx u_ul_sched u_pacer u_egress
+PNR_REDUCED := u_dl_ctb
+
+PNR_MODULE_u_dl_ctb     := mfh_ctb
+PNR_PARAMS_u_dl_ctb     := SLOTS 3 WRITE_ROWS 1 LANES_P 8
+PNR_MODULE_u_ul_ctb     := mfh_ctb
+PNR_PARAMS_u_ul_ctb     := SLOTS 2 WRITE_ROWS 0
+PNR_MODULE_u_timebase   := mfh_timebase
+PNR_MODULE_u_ingress    := mfh_ingress
+PNR_MODULE_u_sect_table := mfh_sect_table
+PNR_MODULE_u_playout    := mfh_playout
+PNR_MODULE_u_regs       := mfh_regs
+PNR_MODULE_u_ul_ctx     := mfh_ul_ctx
+PNR_MODULE_u_ul_sched   := mfh_ul_sched
+PNR_MODULE_u_pacer      := mfh_pacer
+PNR_MODULE_u_egress     := mfh_egress
+
+PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(filter $(unit),$(PNR_REDUCED)),:reduced))
+UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
+            UNIT_PARAMS="$(PNR_PARAMS_$*)"
+
+.PHONY: synth synth-units pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 synth:
-	$(ORFS) WORK_HOME=$(SYN_WORK) MAX_PRB=275 synth
-	$(ORFS) WORK_HOME=$(SYN_WORK) MAX_PRB=275 run \
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 synth
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 run \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
-	python3 syn/report.py synth $(SYN_WORK) $(SYN_TOP) $(FLOW_HOME)/platforms/asap7/lib/NLDM
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 run \
+	  RUN_SCRIPT=$(CURDIR)/syn/paths.tcl RUN_LOG_NAME_STEM=1_synth_paths
+	python3 syn/report.py synth $(SYN_WORK) $(SYN_TOP) $(ASAP7_NLDM)
 
-pnr:
-	$(ORFS) WORK_HOME=$(PNR_WORK) MAX_PRB=$(PNR_PRB) finish
-	$(ORFS) WORK_HOME=$(PNR_WORK) MAX_PRB=$(PNR_PRB) run TIMING_STAGE=6_final \
+# The unit table at the layout size, and the split checked against it
+synth-units:
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(UNITS_WORK) MAX_PRB=$(PNR_PRB) synth
+	python3 syn/report.py units $(UNITS_WORK) $(SYN_TOP) $(ASAP7_NLDM) $(PNR_SPLIT)
+
+# One unit synthesized as make pnr builds it, with its cell count checked
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	$(UNIT_ORFS) synth
+	python3 syn/report.py size $(PNR_WORK)/$* $(PNR_MODULE_$*) $(ASAP7_NLDM)
+
+# One unit laid out: pnr-u_ingress and so on
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(UNIT_ORFS) finish
+	$(UNIT_ORFS) run TIMING_STAGE=6_final \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=6_final_timing
-	python3 syn/report.py pnr $(PNR_WORK) $(SYN_TOP)
+	python3 syn/report.py pnr $(PNR_WORK)/$* $(PNR_MODULE_$*) $(ASAP7_NLDM)
+
+# Every unit in turn, one at a time, then one line per unit
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  case " $$failed " in *" $$unit "*) echo "pnr $$unit: FAIL" ;; *) echo "pnr $$unit: pass" ;; esac; \
+	done; \
+	test -z "$$failed"
