@@ -128,18 +128,15 @@ formal:
 	@SUMMARY=formal bash dv/run_tests.sh $(FORMAL_TARGETS)
 
 # COVERAGE
-# The top-level tests run again on a model with coverage points. The unit benches
-# carry them in their own builds, so their last runs add to the same figures.
+# The top-level tests run again on the test binary, which carries coverage points,
+# to write one file each. The unit benches carry them in their own builds, so their
+# last runs add to the same figures.
 COV_TOP     := $(COVERAGE_DIR)/top
-COV_TOP_BIN := $(COV_TOP)/Vmfh_top_tb
+COV_TOP_BIN := $(TB_BIN)
 COV_TESTS    = $(shell cat $(TB_TESTS) 2> /dev/null | awk '!/^\#/ && NF {print $$1}')
 
-$(COV_TOP_BIN): $(RTL_SRCS) $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh)
-	+@$(call vl_build,$(COV_TOP),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(INC) +incdir+$(TB_DIR) $(RTL_SRCS) $(TB_SRCS))
-
 $(COV_TOP)/%.result: $(COV_TOP_BIN) FORCE
-	@seed=$$(cat $(TB_TESTS) | awk '$$1 == "$*" {print $$2}'); \
+	@mkdir -p $(@D); seed=$$(cat $(TB_TESTS) | awk '$$1 == "$*" {print $$2}'); \
 	timeout 600 $(COV_TOP_BIN) +TEST=$* +verilator+seed+$$seed +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(@D)/$*.dat > $(@D)/$*.log 2>&1; \
 	grep -E '^(PASS|FAIL) $*( |$$)' $(@D)/$*.log | tail -1 > $@; \

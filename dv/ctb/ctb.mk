@@ -4,7 +4,7 @@ CTB_RTL     := rtl/mfh_pkg.sv rtl/mfh_rotator.sv rtl/mfh_ctb_addr.sv rtl/mfh_sra
                rtl/mfh_ctb_ring.sv rtl/mfh_ctb_rdbuf.sv rtl/mfh_ctb.sv
 CTB_TB      := dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv
 CTB_PROPS   := formal/ctb/ctb_addr_props.sv formal/ctb/ctb_dl_noloss.sv dv/ctb/tb_ctb_props.sv
-CTB_VFLAGS  := --assert -O2 -Wno-fatal -Irtl -CFLAGS -O2
+CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
 CTB_SEED    ?= 1
 CTB_BENCHES := dl ul props
 
@@ -23,10 +23,10 @@ $(CTB_BUILD)/props/Vtb_ctb_props: $(CTB_RTL) $(CTB_PROPS) rtl/mfh_assert.svh dv/
 
 # The three benches run side by side under make -j, and every one runs when another fails
 $(CTB_BUILD)/dl.log $(CTB_BUILD)/ul.log: $(CTB_BUILD)/%.log: $(CTB_BUILD)/%/Vtb_ctb FORCE
-	@$(call bench_run,$< +verilator+seed+$(CTB_SEED),$@,ctb_$*)
+	@$(call bench_run,$< +verilator+seed+$(CTB_SEED) +verilator+rand+reset+2,$@,ctb_$*)
 
 $(CTB_BUILD)/props.log: $(CTB_BUILD)/props/Vtb_ctb_props FORCE
-	@$(call bench_run,$< +verilator+seed+$(CTB_SEED),$@,ctb_props)
+	@$(call bench_run,$< +verilator+seed+$(CTB_SEED) +verilator+rand+reset+2,$@,ctb_props)
 
 test-ctb: $(addprefix $(CTB_BUILD)/,$(addsuffix .log,$(CTB_BENCHES)))
 	@$(call bench_total,$^)

@@ -1,7 +1,7 @@
 # MUTANTS
 # Units whose own tests pass. Their rows of dv/mutants/mutants.tsv run in
 # make mutants, each against a copy of the repository under build/mutants/.
-MUTANT_UNITS   ?= ctb timebase ingress sect_table playout regs
+MUTANT_UNITS   ?= ctb timebase ingress sect_table playout regs ul_ctx ul_sched egress
 MUTANT_TIMEOUT ?= 1200
 
 .PHONY: mutants

@@ -26,7 +26,7 @@ export -f run_one
 
 # shellcheck disable=SC2086
 cat $lists | grep -v '^#' | grep -v '^$' \
-  | xargs -P 2 -L 1 bash -c 'run_one "$0" "$1" "'"$bin"'" "'"$out"'"'
+  | xargs -P "${JOBS:-2}" -L 1 bash -c 'run_one "$0" "$1" "'"$bin"'" "'"$out"'"'
 
 passed=0
 failed=0

@@ -9,16 +9,12 @@ TB_TESTS   := $(TB_DIR)/tests.txt $(TB_DIR)/tests_ul.txt
 
 TEST_TARGETS += test-top
 
+# The model carries coverage points, so make coverage reruns the same binary
 $(TB_BIN): $(shell cat $(RTL_F)) $(TB_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
             $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/tb.mk
-	@mkdir -p $(TB_BUILD)
-	verilator --binary --timing --assert -O2 -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique \
-	  $(INC) +incdir+$(TB_DIR) --top-module mfh_top_tb -Mdir $(TB_BUILD)/obj \
-	  -o ../Vmfh_top_tb $(RTL_SRCS) $(TB_SRCS) > $(TB_BUILD)/build.log 2>&1 \
-	  || { tail -40 $(TB_BUILD)/build.log; echo "FAIL top_build verilator build failed"; \
-	       echo "0 passed, 1 failed"; exit 1; }
+	+@$(call vl_build,$(TB_BUILD),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique $(INC) +incdir+$(TB_DIR) $(RTL_SRCS) $(TB_SRCS))
 
 .PHONY: test-top
 test-top: $(TB_BIN)
-	@bash $(TB_DIR)/run_top.sh $(TB_BIN) "$(TB_TESTS)" $(TB_BUILD)
+	@JOBS=$(JOBS) bash $(TB_DIR)/run_top.sh $(TB_BIN) "$(TB_TESTS)" $(TB_BUILD)

@@ -4,7 +4,7 @@ TIMEBASE_BUILD  := build/timebase
 TIMEBASE_RTL    := rtl/mfh_pkg.sv rtl/mfh_tb_div.sv rtl/mfh_tb_track.sv rtl/mfh_tb_gen.sv \
                    rtl/mfh_timebase.sv
 REGS_RTL        := rtl/mfh_pkg.sv rtl/mfh_cfg_check.sv rtl/mfh_counters.sv rtl/mfh_regs.sv
-TIMEBASE_VFLAGS := --assert -O2 --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl \
+TIMEBASE_VFLAGS := --assert -O2 --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique -Wno-lint -Wno-style -Irtl \
                    -CFLAGS -O2
 
 # The register bench inlines its APB tasks into about 8 MB of C++, which takes
