@@ -1234,5 +1234,5 @@ These internal interfaces are fixed in ``mfh_pkg`` and wired in
    * - egress, UL buffer
      - row read request and read data
      - the egress issues every read of a packet, and none once its frame is
-       killed. ``busy[c]`` stays high until the last read of context ``c``
-       has passed the bank stage
+       killed. ``busy[c]`` is high from the start cycle of a packet of
+       context ``c`` until its last read has passed the bank stage

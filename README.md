@@ -36,7 +36,7 @@ permutation in both formats is a rotation, done by a log-depth rotator.
   two (column writes, row reads). Sixteen single-port banks per slot, per-bank
   address generation, lane enables for partial rows, a log-depth rotator on
   each side, slot ownership by a modulo ring, and a clear engine that zeroes a
-  whole slot in 3,312 cycles, several slots in parallel.
+  whole DL slot in 3,312 cycles, several slots in parallel.
 - Timebase: block time from `time_ns_i` six cycles back, alignment by a
   sequential divider on enable, after a time step and on a slot-period
   change, a symbol generator with per-symbol configuration snapshots, and
@@ -46,19 +46,34 @@ permutation in both formats is a rotation, done by a log-depth rotator.
 - Ingress: 512-bit AXI4-Stream with `tready` high in every cycle outside
   reset, the five checks in order with one counter per outcome, sequence
   state per message type and stream, and row writes straight into the buffer.
+  A packet cut by its slot is counted as an underrun in the cycle of the cut,
+  even when the MAC never sends its tail.
 - Section table: 64 direct-mapped descriptors per DL context, packets of a
   section in ascending PRB order, missing sections counted at prefetch.
 - Play-out: prefetch, fill and hold, the first precoder beat on the exact
   cycle of the play-out instant and one beat per RE after it, with an abort
-  beat on a time step.
+  beat on a time step or a cleared enable.
+- UL contexts and combiner intake (`mfh_ul_ctx`, `mfh_ul_intake`): four
+  contexts with their descriptors in RAM, column writes at one per clock,
+  completion after exactly K columns, short, long and context-less symbols
+  discarded and counted, overrun of a pending symbol, and expiry at the
+  largest UL deadline.
+- UL scheduler (`mfh_ul_sched`, `mfh_ul_sort`, `mfh_ul_edf`): earliest
+  deadline first over (symbol, stream) classes, the deadline table sorted
+  after each change, the head class of each symbol from a priority encoder,
+  MTU split, the transmit-open and deadline rules, and the next packet chosen
+  while the current one streams.
+- Pacer (`mfh_pacer`): token bucket in 1/16 bytes, capped at one largest
+  packet's charge.
+- Egress (`mfh_egress`): header and per-stream sequence numbers, one row read
+  per beat, a skid buffer for `m_axis_tready_i`, and frames whose slot is
+  released mid-frame ended with `m_axis_tuser_o`.
 - Registers: APB4 slave with shadow and active sets, COMMIT applied at the
-  timebase's slot boundary, the configuration check with eleven refusal
-  codes, level interrupts and 19 saturating counters. The C header is
+  timebase's slot boundary, the configuration check with thirteen refusal
+  codes, level interrupts and 21 saturating counters. The C header is
   `sw/mfh_regs.h`.
 
-The interface is specified in `doc/interface.rst`. The uplink scheduler,
-pacer and egress framer are specified there but not built yet (see known
-issues).
+The interface is specified in `doc/interface.rst`.
 
 ## Layout
 
@@ -99,46 +114,59 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 |---|---|---|---|
 | stall cycles, one row write and one column read per clock, offsets 0 to 15, layers 1 to 16 | 0 | 0 | make test-ctb |
 | ingress stall cycles and play-out gaps at the top level | 0 | 0 | make test-top |
-| first DL beats on the exact cycle of their instant | all | 1,121 of 1,121 | make test-top |
-| rotators' share of standard-cell area, macros excluded | under 15% | 4.79% (downlink only) | make synth |
-| worst setup slack at the slow corner, full size, after synthesis | 0 or more | +462.3 ps | make synth |
+| first DL beats on the exact cycle of their instant | all | 1,394 of 1,394 | make test-top |
+| full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
+| bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
+| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.74% | make synth |
+| worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
+| largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | bounded, depth 24 | make formal-ctb |
 | play-out starts on its instant and runs without a gap | proved | bounded, depth 45 | make formal-playout |
-| DL and UL slot ring models | no error | no error, 201,527 and 36,584 states | make model |
-| planted one-line faults caught | all, at most two waived | 29 of 30 killed, 1 proved equivalent (eqy) | make mutants |
+| egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
+| DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun) | make model |
+| lines and branches of rtl/ covered | 90% | MUT_COV | make coverage |
+| planted one-line faults caught | all, at most two waived | MUT_FIG | make mutants |
 
 The synthesis figures are in `doc/results.rst`, the test plan in
 `doc/test_plan.rst`, the review findings and the tests that cover them in
 `doc/design_review.rst`, and the ring models in `doc/models.rst`.
 
+`make pnr` lays the block out unit by unit at `MAX_PRB_P = 64` from the same
+`syn/config.mk` and `syn/constraints.sdc`, because the whole block has about
+258,000 cells even at 64 PRBs. Each instance in `PNR_UNITS` (`syn/syn.mk`) is
+laid out alone in `build/pnr/<instance>`, the downlink buffer at the reduced
+size of 8 lanes, which brings it from 44,417 to 21,855 cells. The split and
+the cell counts are in `doc/results.rst` (`make synth-units`).
+
 ## Known issues
 
-- The uplink scheduler, pacer and egress framer are not built. `comb_ready_o`
-  stays 0, the MAC transmit port stays idle, and the uplink buffer sits in
-  `mfh_top` with idle ports.
-- UL C-plane descriptors pass checks 1 to 4 and count as stored, but no UL
-  context keeps them, so a second descriptor for one entry is not refused.
-- The uplink acceptance figures (a full symbol within 1.05 times its line
-  time, the pacer's 1 us window) and the proof that egress sequence numbers
-  rise per stream are not measured, because the uplink is not built.
-- `make pnr` has not completed. At `MAX_PRB_P = 64` the block is still about
-  144,000 cells, because only the macros shrink with the carrier, so a
-  layout split by unit is needed. The run was stopped in global placement.
-  The gate-level run from X in Icarus has not been run.
-- The `make synth` figures cover the downlink only. Synthesis removes the
-  uplink buffer while its ports are idle.
+- `make pnr` has not completed, so no layout figure is claimed. The split
+  layout has not been run. One run of the downlink buffer alone at 64 PRBs
+  and 16 lanes stopped in clock tree synthesis, where hold repair reached the
+  buffer limit with 2,535 endpoints failing hold (worst -126.9 ps at the fast
+  corner). The gate-level run from X in Icarus has not been run.
+- The `make synth` timing is after synthesis with ideal clocks and wires.
+  Hold at the fast corner is -42.6 ps there (into the UL bank macros), which
+  is left to layout. Paths between units are budgeted only by the shared port
+  delays of the unit-by-unit layout.
 - The DL no-loss proof is bounded at depth 24, which does not reach the reuse
   of a slot after its clear (about 29 cycles at the proof size). An
   unbounded run with abc pdr did not finish. Slot reuse is covered by
   simulation only.
-- A packet whose slot is taken while its beats are stalled is counted in
-  `DL_UNDERRUN` when its next beat arrives, so one whose tail never arrives
-  is not counted.
-- The coverage target (90% of lines and branches) is not built yet.
-- CI runs well past its ten-minute aim: `.ci/run` took 27 minutes on an
-  8-core machine, of which `make mutants` took 14 and `make test` 13, most of
-  it Verilator builds.
-- The top-level tests keep out stimulus where the specification leaves the
-  cycle open: clearing ENABLE during a play-out, frames while the timebase
-  aligns, and an abandon within 8 cycles of a frame's first beat.
+- Rule 10 of the configuration check assumes one section per stream that
+  does not overlap another. Software that splits a stream into several
+  sections must leave margin, because the check sees only the registers.
+- Rule 9's 10 ns margin between an expiry and the window open four symbols
+  later holds within one register set. A commit that shortens RX_EARLY or
+  PLAYOUT_ADVANCE can still bring the two into one cycle at the changeover.
+- The pacer bounds packet starts. A MAC that holds `m_axis_tready_i` low can
+  see more than one packet over rate on its own port in a window afterwards,
+  and the top-level window check allows for that near stalls.
+- Under MAC backpressure the top-level model can only bound a UL packet's
+  start cycle, so its EDF and start-rule checks are exact only with
+  `m_axis_tready_i` high. The unit benches of the scheduler and the egress
+  were written by the RTL's authors.
+- Sections left unsent when a time step or a cleared enable frees their UL
+  context are counted in no UL counter. Their symbols count in `ABANDONED`.
+- CI_TIME
