@@ -107,7 +107,8 @@ def prove_equivalent(row, timeout):
         return False
     with (WORK / f"{row['id']}-eqy.log").open("w") as out:
         try:
-            return subprocess.run(["eqy", "-f", str(script), "-d", "proof"], cwd=work, stdout=out,
+            command = ["eqy", "-j", str(default_jobs()), "-f", str(script), "-d", "proof"]
+            return subprocess.run(command, cwd=work, stdout=out,
                                   stderr=subprocess.STDOUT, timeout=timeout).returncode == 0
         except subprocess.TimeoutExpired:
             return False

@@ -140,6 +140,40 @@ task automatic test_two_symbols_tie();
               "done %0b, expected order %0b, late %0d", ok, in_order, late_count));
 endtask
 
+// Two pending contexts that carry one symbol number, as a context unit that
+// repeats a number would give. Neither symbol is older, so equal deadlines go
+// to the lower stream whichever context holds it.
+task automatic test_same_symbol_tie();
+  bit ok;
+  bit in_order = 1'b1;
+  longint first;
+  int expect_ctx[4] = '{0, 0, 3, 3};
+  int expect_stream[4] = '{5, 5, 6, 6};
+  do_reset(4);
+  set_rate(100);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 20000);
+  first = time_now() + 100;
+  open_context(3, 700, first, 1);
+  open_context(0, 700, first, 0);
+  add_section(3, 6, 0, 10, 40);
+  add_section(3, 6, 1, 50, 40);
+  add_section(0, 5, 0, 10, 40);
+  add_section(0, 5, 1, 50, 40);
+  fill_context(3);
+  fill_context(0);
+  wait_done(60000, ok);
+  if (start_log_ctx.size() != 4) in_order = 1'b0;
+  else begin
+    foreach (expect_ctx[i]) begin
+      if (start_log_ctx[i] != expect_ctx[i] || start_log_stream[i] != expect_stream[i]) begin
+        in_order = 1'b0;
+      end
+    end
+  end
+  finish_test("same_symbol_tie", ok && in_order && late_count == 0, $sformatf(
+              "done %0b, expected order %0b, late %0d", ok, in_order, late_count));
+endtask
+
 // The deadline table is reversed while every class still has packets left
 task automatic test_table_change();
   bit ok;
@@ -410,6 +444,7 @@ task automatic run_tests();
   test_edf_equal();
   test_two_symbols_preempt();
   test_two_symbols_tie();
+  test_same_symbol_tie();
   test_table_change();
   test_split(9000, "187 88 ", "175 ");
   test_split(1500, "30 30 30 30 30 30 30 30 30 5 ", "30 30 30 30 30 25 ");
