@@ -599,3 +599,48 @@ cover; and a commit pending across a time step, which the tests keep away
 from. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
 is not sent, because the specification gives that outcome for DL frames
 only, and the model reports it as undecided.
+
+Unit benches
+------------
+
+The hardest units also have benches of their own. Each is built once and run
+by ``make test``, from random initial state with assertions on. The benches
+of the UL contexts, the scheduler and the egress were written by the authors
+of those units from the specification, so they are not independent of the
+design in the way the top-level model is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - target
+     - tests
+     - outcome
+   * - corner-turn buffer, DL and UL, and the address properties
+     - ``make test-ctb``
+     - 22
+     - pass
+   * - timebase and registers, with the configuration check
+     - ``make test-timebase``
+     - 27
+     - pass
+   * - ingress with the section table
+     - ``make test-ingress``
+     - 17
+     - pass
+   * - play-out
+     - ``make test-playout``
+     - 15
+     - pass
+   * - UL contexts and combiner intake
+     - ``make test-ul-ctx``
+     - 31
+     - pass
+   * - UL scheduler and pacer
+     - ``make test-ul-sched``
+     - 32
+     - pass
+   * - egress framer
+     - ``make test-egress``
+     - 16
+     - pass

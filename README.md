@@ -103,7 +103,8 @@ is set (`make test JOBS=2`).
 | make formal | every SymbiYosys proof |
 | make model | Murphi models of the slot rings (outside CI, needs the rumur package) |
 | make synth | full-size synthesis on ASAP7 with timing and the rotator area share (outside CI) |
-| make pnr | place and route on ASAP7 at MAX_PRB_P = 64 from the same config (outside CI) |
+| make synth-units | synthesis by unit at MAX_PRB_P = 64, each layout unit checked under 40,000 cells (outside CI) |
+| make pnr | place and route on ASAP7 at MAX_PRB_P = 64, unit by unit from the same config and SDC (outside CI) |
 
 Verilator 5, slang, Yosys with read_slang, SymbiYosys and OpenROAD-flow-scripts
 are expected on PATH. `.ci/run` installs the Debian packages it needs.
@@ -125,8 +126,8 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 | play-out starts on its instant and runs without a gap | proved | bounded, depth 45 | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun) | make model |
-| lines and branches of rtl/ covered | 90% | MUT_COV | make coverage |
-| planted one-line faults caught | all, at most two waived | MUT_FIG | make mutants |
+| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.7% of 2,260 lines, 98.4% of 634 branches, 102 of 102 cover points | make coverage |
+| planted one-line faults caught (41 rows) | all, at most two waived | 36 killed, 3 proved equivalent (eqy), 2 waived as unreachable | make mutants |
 
 The synthesis figures are in `doc/results.rst`, the test plan in
 `doc/test_plan.rst`, the review findings and the tests that cover them in
@@ -169,4 +170,8 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   were written by the RTL's authors.
 - Sections left unsent when a time step or a cleared enable frees their UL
   context are counted in no UL counter. Their symbols count in `ABANDONED`.
-- CI_TIME
+- `.ci/run` took 16 min 47 s on an 8-core machine (`make test` 352 s,
+  `make mutants` 610 s, `make formal` 955 s on two jobs beside the others).
+  It has not been timed on a 2-core machine. There `make test` alone took
+  652 s on an earlier tree, and the two longest proofs (the DL no-loss bound
+  and the play-out bound) need about ten minutes each.
