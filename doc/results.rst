@@ -449,14 +449,14 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - ``test-timebase``
      - 5 killed
      - m07 to m10 by failing tests, m06 by the divider's
-       ``a_div_remainder_below_divisor`` assertion
+       ``DivRemainderBelowDivisor`` assertion
    * - registers
      - m26 to m30
      - ``test-timebase``
      - 4 killed, 1 equivalent
      - m26, m27 and m28 by configuration-check assertions
-       (``a_check_mul_overlap``, ``a_check_div_owner``,
-       ``a_check_div_idle_count``), m30 by ``regs_reset_values`` and
+       (``CheckMulOverlap``, ``CheckDivOwner``,
+       ``CheckDivIdleCount``), m30 by ``regs_reset_values`` and
        ``regs_read_write``. m29 survived and is proved equivalent, see below.
 
 Mutant m29 sets the default of the multiplier operand ``mul_a`` in

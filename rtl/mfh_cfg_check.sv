@@ -562,18 +562,17 @@ module mfh_cfg_check
 
   // The shared units run only while the sequencer waits on them
   `MFH_ASSERT(
-      a_check_mul_owner,
+      CheckMulOwner,
       !mul_busy_q || state_q inside {CHK_MUL_PRBS, CHK_MUL_PACKETS, CHK_MUL_OVERHEAD, CHK_MUL_RATE},
       clk_i, rst_ni)
-  `MFH_ASSERT(a_check_div_owner, !div_busy_q || state_q inside {CHK_MPP, CHK_PACKETS}, clk_i,
-              rst_ni)
-  `MFH_ASSERT(a_check_mul_idle_count, mul_busy_q || mul_count_q == '0, clk_i, rst_ni)
-  `MFH_ASSERT(a_check_div_idle_count, div_busy_q || div_count_q == '0, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_check_restart, start_i && state_q != CHK_IDLE, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_check_mul_overlap, mul_start && mul_busy_q, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_check_div_overlap, div_start && div_busy_q, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_check_div_zero, div_start && div_divisor == '0, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_check_rate_zero, state_q == CHK_MUL_OVERHEAD && cfg_i.pacer_rate == '0,
-                    clk_i, rst_ni)
+  `MFH_ASSERT(CheckDivOwner, !div_busy_q || state_q inside {CHK_MPP, CHK_PACKETS}, clk_i, rst_ni)
+  `MFH_ASSERT(CheckMulIdleCount, mul_busy_q || mul_count_q == '0, clk_i, rst_ni)
+  `MFH_ASSERT(CheckDivIdleCount, div_busy_q || div_count_q == '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(CheckRestart, start_i && state_q != CHK_IDLE, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(CheckMulOverlap, mul_start && mul_busy_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(CheckDivOverlap, div_start && div_busy_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(CheckDivZero, div_start && div_divisor == '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(CheckRateZero, state_q == CHK_MUL_OVERHEAD && cfg_i.pacer_rate == '0, clk_i,
+                    rst_ni)
 
 endmodule

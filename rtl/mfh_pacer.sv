@@ -53,8 +53,8 @@ module mfh_pacer
   end
 
   // ASSERTIONS
-  `MFH_ASSERT(take_only_when_ok, !take_i || ok_o, clk_i, rst_ni)
-  `MFH_ASSERT(never_negative, level >= 0, clk_i, rst_ni)
-  `MFH_ASSERT(never_above_cap, CHARGE_W'(bucket_q) <= $past(cap), clk_i, rst_ni)
+  `MFH_ASSERT(TakeOnlyWhenOk, !take_i || ok_o, clk_i, rst_ni)
+  `MFH_ASSERT(NeverNegative, level >= 0, clk_i, rst_ni)
+  `MFH_ASSERT(NeverAboveCap, CHARGE_W'(bucket_q) <= $past(cap), clk_i, rst_ni)
 
 endmodule

@@ -478,10 +478,10 @@ module mfh_regs
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};
 
   // ASSERTIONS
-  `MFH_ASSERT(a_pending_is_busy, !pending_valid_q || busy_q, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_shadow_write_busy, do_write && is_shadow && busy_q, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_check_done_idle, check_done && !busy_q, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_pslverr_outside_access, pslverr_o && !(psel_i && penable_i), clk_i, rst_ni)
-  `MFH_ASSERT(a_pready_high, pready_o, clk_i, rst_ni)
+  `MFH_ASSERT(PendingIsBusy, !pending_valid_q || busy_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(ShadowWriteBusy, do_write && is_shadow && busy_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(CheckDoneIdle, check_done && !busy_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(PslverrOutsideAccess, pslverr_o && !(psel_i && penable_i), clk_i, rst_ni)
+  `MFH_ASSERT(PreadyHigh, pready_o, clk_i, rst_ni)
 
 endmodule

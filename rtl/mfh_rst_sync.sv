@@ -23,6 +23,6 @@ module mfh_rst_sync #(
 
   assign rst_no = sync_q[STAGES-1];
 
-  `MFH_ASSERT_KNOWN(a_rst_known, rst_no, clk_i, rst_ni)
+  `MFH_ASSERT_KNOWN(RstKnown, rst_no, clk_i, rst_ni)
 
 endmodule

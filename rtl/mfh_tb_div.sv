@@ -69,9 +69,8 @@ module mfh_tb_div
 
   // The remainder stays below the divisor, so it fits the divisor width. It
   // is zero before the first division.
-  `MFH_ASSERT(a_div_remainder_below_divisor, remainder_q < divisor_q || remainder_q == '0, clk_i,
-              rst_ni)
-  `MFH_ASSERT(a_div_idle_count, busy_q || count_q == '0, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_div_zero_divisor, start_i && !abort_i && divisor_i == '0, clk_i, rst_ni)
+  `MFH_ASSERT(DivRemainderBelowDivisor, remainder_q < divisor_q || remainder_q == '0, clk_i, rst_ni)
+  `MFH_ASSERT(DivIdleCount, busy_q || count_q == '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(DivZeroDivisor, start_i && !abort_i && divisor_i == '0, clk_i, rst_ni)
 
 endmodule

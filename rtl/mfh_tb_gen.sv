@@ -518,7 +518,7 @@ module mfh_tb_gen
 
   // ASSERTIONS
   // Checked sets keep every instant of a scheduled symbol after its window open
-  `MFH_ASSERT_NEVER(a_gen_schedule_negative, decide && schedule && open_negative, clk_i, rst_ni)
-  `MFH_ASSERT(a_gen_index_range, index_q <= SYM_IDX_W'(LAST_INDEX), clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(GenScheduleNegative, decide && schedule && open_negative, clk_i, rst_ni)
+  `MFH_ASSERT(GenIndexRange, index_q <= SYM_IDX_W'(LAST_INDEX), clk_i, rst_ni)
 
 endmodule

@@ -85,7 +85,7 @@ module mfh_tb_track
 
   assign rd_ptr_o = rd_q;
 
-  `MFH_ASSERT(a_track_count_in_range, count_o <= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_track_fire_empty, fire_o && count_o == '0, clk_i, rst_ni)
+  `MFH_ASSERT(TrackCountInRange, count_o <= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(TrackFireEmpty, fire_o && count_o == '0, clk_i, rst_ni)
 
 endmodule

@@ -321,12 +321,12 @@ module mfh_timebase
     end
   end
 
-  `MFH_ASSERT(a_event_not_early, fired_early == '0, clk_i, rst_ni)
-  `MFH_ASSERT(a_event_not_late, fired_late == '0, clk_i, rst_ni)
+  `MFH_ASSERT(EventNotEarly, fired_early == '0, clk_i, rst_ni)
+  `MFH_ASSERT(EventNotLate, fired_late == '0, clk_i, rst_ni)
 
-  `MFH_ASSERT(a_abandon_before_step, !ev_abandon_q || step_q[AHEAD_1], clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_event_with_abandon, ev_abandon_o && ev_out_valid != '0, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_event_stopped, !running_q && ev_out_valid != '0, clk_i, rst_ni)
+  `MFH_ASSERT(AbandonBeforeStep, !ev_abandon_q || step_q[AHEAD_1], clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(EventWithAbandon, ev_abandon_o && ev_out_valid != '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(EventStopped, !running_q && ev_out_valid != '0, clk_i, rst_ni)
   // The next window to open moves only in the cycle after an open event
   logic             open_seen_q;
   logic [SYM_W-1:0] next_open_prev_q;
@@ -349,12 +349,12 @@ module mfh_timebase
   assign next_open_moved = next_open_valid_q & next_open_prev_valid_q &
                            (next_open_symbol_q != next_open_prev_q);
 
-  `MFH_ASSERT(a_next_open_moves_on_open, !next_open_moved || open_seen_q, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_ring_overflow, gen_wr && count[START] >= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(a_apply_stopped, cfg_apply_o && !running_q, clk_i, rst_ni)
-  `MFH_ASSERT(a_aligned_within_hold,
+  `MFH_ASSERT(NextOpenMovesOnOpen, !next_open_moved || open_seen_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(RingOverflow, gen_wr && count[START] >= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(ApplyStopped, cfg_apply_o && !running_q, clk_i, rst_ni)
+  `MFH_ASSERT(AlignedWithinHold,
               !(running_q && enable_i && align_left_q == HOLD_W'(1)) || count[OPEN] != '0, clk_i,
               rst_ni)
-  `MFH_ASSERT_NEVER(a_open_during_hold, align_left_q != '0 && ev_out_valid[OPEN], clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(OpenDuringHold, align_left_q != '0 && ev_out_valid[OPEN], clk_i, rst_ni)
 
 endmodule

@@ -209,7 +209,7 @@ module mfh_ul_edf
   end
 
   // ASSERTIONS
-  `MFH_ASSERT_ONEHOT0(one_winner, wins, clk_i, rst_ni)
-  `MFH_ASSERT(winner_when_any, !(|cmp_valid_q) || (|wins), clk_i, rst_ni)
+  `MFH_ASSERT_ONEHOT0(OneWinner, wins, clk_i, rst_ni)
+  `MFH_ASSERT(WinnerWhenAny, !(|cmp_valid_q) || (|wins), clk_i, rst_ni)
 
 endmodule

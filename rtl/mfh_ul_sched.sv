@@ -430,31 +430,31 @@ module mfh_ul_sched
   end
 
   // ASSERTIONS
-  `MFH_ASSERT(start_needs_pace, !pkt_valid_o || pace_ok_i, clk_i, rst_ni)
-  `MFH_ASSERT(take_only_at_start, pace_take_o == (pkt_valid_o && pkt_ready_i), clk_i, rst_ni)
-  `MFH_ASSERT(start_when_open, !pkt_valid_o || open_now, clk_i, rst_ni)
-  `MFH_ASSERT(start_before_limit, !pkt_valid_o || !late_now, clk_i, rst_ni)
-  `MFH_ASSERT(start_in_live_context, !pkt_valid_o || ctx_ok[offer_q.ctx], clk_i, rst_ni)
-  `MFH_ASSERT(busy_while_offered, !pkt_valid_o || busy_o[offer_q.ctx], clk_i, rst_ni)
-  `MFH_ASSERT(packet_size, !pkt_valid_o || (offer_q.count != '0 && offer_q.count <= max_prbs_q),
+  `MFH_ASSERT(StartNeedsPace, !pkt_valid_o || pace_ok_i, clk_i, rst_ni)
+  `MFH_ASSERT(TakeOnlyAtStart, pace_take_o == (pkt_valid_o && pkt_ready_i), clk_i, rst_ni)
+  `MFH_ASSERT(StartWhenOpen, !pkt_valid_o || open_now, clk_i, rst_ni)
+  `MFH_ASSERT(StartBeforeLimit, !pkt_valid_o || !late_now, clk_i, rst_ni)
+  `MFH_ASSERT(StartInLiveContext, !pkt_valid_o || ctx_ok[offer_q.ctx], clk_i, rst_ni)
+  `MFH_ASSERT(BusyWhileOffered, !pkt_valid_o || busy_o[offer_q.ctx], clk_i, rst_ni)
+  `MFH_ASSERT(PacketSize, !pkt_valid_o || (offer_q.count != '0 && offer_q.count <= max_prbs_q),
               clk_i, rst_ni)
-  `MFH_ASSERT(packet_fields_known, !pkt_valid_o || !$isunknown(pkt_o), clk_i, rst_ni)
-  `MFH_ASSERT(desc_read_held, desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable
-                              (desc_rd_ctx_o) && $stable(desc_rd_entry_o), clk_i, rst_ni)
-  `MFH_ASSERT(form_has_rest, form_state_q != FORM_SPLIT || form_q.rest != '0, clk_i, rst_ni)
-  `MFH_ASSERT(follow_has_rest, !start || offer_q.last || follow.rest != '0, clk_i, rst_ni)
-  `MFH_ASSERT(done_is_pending, !sect_done_o || pending_i[offer_q.ctx][offer_q.entry], clk_i, rst_ni)
+  `MFH_ASSERT(PacketFieldsKnown, !pkt_valid_o || !$isunknown(pkt_o), clk_i, rst_ni)
+  `MFH_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable
+                            (desc_rd_ctx_o) && $stable(desc_rd_entry_o), clk_i, rst_ni)
+  `MFH_ASSERT(FormHasRest, form_state_q != FORM_SPLIT || form_q.rest != '0, clk_i, rst_ni)
+  `MFH_ASSERT(FollowHasRest, !start || offer_q.last || follow.rest != '0, clk_i, rst_ni)
+  `MFH_ASSERT(DoneIsPending, !sect_done_o || pending_i[offer_q.ctx][offer_q.entry], clk_i, rst_ni)
   `MFH_ASSERT(
-      form_differs_from_offer,
+      FormDiffersFromOffer,
       form_state_q == FORM_IDLE || offer_state_q == OFFER_EMPTY || {form_q.ctx, form_q.entry} != {offer_q.ctx, offer_q.entry},
       clk_i, rst_ni)
-  `MFH_ASSERT_ONEHOT0(start_or_drop, {start, drop}, clk_i, rst_ni)
+  `MFH_ASSERT_ONEHOT0(StartOrDrop, {start, drop}, clk_i, rst_ni)
 
   // The contexts add no section to a symbol once it may be sent
   for (genvar c = 0; c < UL_CONTEXTS; c++) begin : g_ctx_assert
     logic [DELTA_W-1:0] since;
     assign since = time_low - open_at[c];
-    `MFH_ASSERT(no_new_section_while_open, !ctx_ok[c] || !$past(ctx_ok[c]) || $past(since[DELTA_W-1]
+    `MFH_ASSERT(NoNewSectionWhileOpen, !ctx_ok[c] || !$past(ctx_ok[c]) || $past(since[DELTA_W-1]
                 ) || (pending_i[c] & ~$past(pending_i[c])) == '0, clk_i, rst_ni)
   end
 
@@ -482,7 +482,7 @@ module mfh_ul_sched
   end
 
   `MFH_ASSERT(
-      section_in_prb_order,
+      SectionInPrbOrder,
       !start || !in_section_q[offer_q.ctx][offer_stream] || (offer_q.section == open_section_q[offer_q.ctx][offer_stream] && offer_q.start == next_prb_q[offer_q.ctx][offer_stream]),
       clk_i, rst_ni)
 `endif

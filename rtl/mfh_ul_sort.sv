@@ -71,8 +71,8 @@ module mfh_ul_sort
     end
   end
 
-  `MFH_ASSERT(order_is_permutation, busy_q || &seen, clk_i, rst_ni)
-  `MFH_ASSERT(order_is_sorted, busy_q || sorted, clk_i, rst_ni)
+  `MFH_ASSERT(OrderIsPermutation, busy_q || &seen, clk_i, rst_ni)
+  `MFH_ASSERT(OrderIsSorted, busy_q || sorted, clk_i, rst_ni)
 `endif
 
 endmodule
