@@ -150,7 +150,7 @@ The bench checks:
 
 - every cycle of the precoder port against the model (valid, first, last,
   abort, symbol number and all 16 lanes, and zeros between symbols)
-- the concurrent assertion ``a_first_beat_on_instant``, which requires every
+- the concurrent assertion ``FirstBeatOnInstant``, which requires every
   first beat in the first cycle whose block time is at or past the symbol's
   play-out instant, computed from the symbol number and the committed offset
   table. The model comparison covers the other direction, a first beat that

@@ -256,9 +256,9 @@ module mfh_top_tb;
     end
   end
 
-  a_first_beat_on_instant :
+  FirstBeatOnInstant :
   assert property (@(posedge tb.clk) disable iff (!checks_on || tb.cyc < 2) (tb.pre_valid_o && tb.pre_first_o) |-> first_on_instant)
-  else env.bench_error("a_first_beat_on_instant failed");
+  else env.bench_error("FirstBeatOnInstant failed");
 
   // WATCHDOG
   always @(posedge tb.clk) begin
