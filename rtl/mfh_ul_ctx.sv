@@ -426,9 +426,12 @@ module mfh_ul_ctx
   assign pending_o = pending_q;
 
   // SECTION COUNTS
-  // The sections left at an expiry or an overrun are captured in the cycle
-  // of the free and counted over the next two cycles. A section whose last
-  // packet starts in that cycle is not counted.
+  // The sections left at an expiry, an abandon or an overrun are captured in
+  // the cycle of the free and counted over the next two cycles. A section
+  // whose last packet starts in that cycle is not counted. An abandon frees
+  // every context at once, so its sections go to the late count one context
+  // per cycle, and an expiry in between takes its turn first.
+  logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] abandoned_q;
   logic [UL_ENTRIES-1:0] late_sections_q;
   logic [UL_ENTRIES-1:0] overrun_sections_q;
   logic [   COUNT_W-1:0] late_q;
@@ -448,14 +451,20 @@ module mfh_ul_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      abandoned_q        <= '0;
       late_sections_q    <= '0;
       overrun_sections_q <= '0;
       late_q             <= '0;
       overrun_q          <= '0;
     end else begin
-      late_sections_q <= '0;
+      abandoned_q     <= abandoned_q >> UL_ENTRIES;
+      late_sections_q <= abandoned_q[0];
       if (retire && expired_q[retire_ctx]) begin
+        abandoned_q     <= abandoned_q;
         late_sections_q <= pending_q[retire_ctx] & ~done_mask[retire_ctx];
+      end
+      if (ev_abandon_i) begin
+        abandoned_q <= (abandoned_q >> UL_ENTRIES) | (pending_q & ~done_mask);
       end
       overrun_sections_q <= '0;
       if (overrun && !ev_abandon_i) begin
@@ -515,6 +524,9 @@ module mfh_ul_ctx
   `MFH_ASSERT(ClaimFromOpen, !claim || (state_q[claim_ctx] == CTX_OPEN), clk_i, rst_ni)
   `MFH_ASSERT(DropFromFill, !drop || (state_q[drop_ctx] == CTX_FILL), clk_i, rst_ni)
   `MFH_ASSERT(CompleteFromFill, !complete || (state_q[complete_ctx] == CTX_FILL), clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(AbandonCountsMeet,
+                    ev_abandon_i && (abandoned_q[UL_CONTEXTS-1:1] != '0) && (pending_q != '0),
+                    clk_i, rst_ni)
 
   for (genvar c = 0; c < UL_CONTEXTS; c++) begin : g_ctx_assert
     `MFH_ASSERT(FullSlotIsFull, (state_q[c] != CTX_FULL) || (slot_state_i[slot_q[c]] == SLOT_FULL),

@@ -281,8 +281,9 @@ task automatic test_expiry_mid_fill();
   end_test("ul_ctx_expiry_mid_fill");
 endtask
 
-// A time step in mid-fill frees every context and slot without UL late or
-// overrun counts, and the next symbol runs normally
+// A time step in mid-fill frees every context and slot. The three stored
+// sections count late, the filling symbol counts incomplete, and the next
+// symbol runs normally.
 task automatic test_abandon_mid_fill();
   int c;
   begin_test();
@@ -305,7 +306,7 @@ task automatic test_abandon_mid_fill();
     if (slot_state[s] != SLOT_FREE) note_error($sformatf("slot %0d not FREE after the abandon", s));
   end
   if (pending != '0) note_error("pending sections after the abandon");
-  expect_counts(1, 0, 0);
+  expect_counts(1, 3, 0);
 
   open_symbol(16'd62, 2, now_ns() + FAR_NS);
   request(16'd62, 0, 0, 0, 2, RX_ACCEPT_C);
@@ -313,7 +314,7 @@ task automatic test_abandon_mid_fill();
   wait_full(16'd62, 40, c);
   if (c < 0) note_error("symbol 62 never full after the abandon");
   else check_slot(ctx[c].slot, 16'd62, 24);
-  expect_counts(1, 0, 0);
+  expect_counts(1, 3, 0);
   end_test("ul_ctx_abandon_mid_fill");
 endtask
 
@@ -784,6 +785,106 @@ task automatic test_drain_meets_overrun();
   end_test("ul_ctx_drain_meets_overrun");
 endtask
 
+// An abandon with sections pending in every context counts each one late,
+// except one whose last packet starts in the abandon cycle. An expiry while
+// those counts go out must not lose any.
+task automatic test_abandon_counts_late();
+  int c;
+  int done_ctx;
+  int expected;
+  begin_test();
+  for (int n = 0; n < 4; n++) open_symbol(SYM_W'(110 + n), 2, now_ns() + FAR_NS);
+  expected = 0;
+  for (int n = 0; n < 4; n++) begin
+    for (int stream = 0; stream <= n * 5; stream++) begin
+      request(SYM_W'(110 + n), stream % LAYERS, stream / LAYERS, 0, 1, RX_ACCEPT_C);
+      expected++;
+    end
+  end
+  send_columns(16'd110, 0, 24, 1'b1);
+  wait_full(16'd110, 40, c);
+  if (c < 0) note_error("symbol 110 never full");
+  done_ctx = (c >= 0) ? c : 0;
+  sect_done       = 1'b1;
+  sect_done_ctx   = UL_CTX_W'(done_ctx);
+  sect_done_entry = UL_ENTRY_W'(entry_of(0, 0));
+  ev_abandon      = 1'b1;
+  step();
+  sect_done  = 1'b0;
+  ev_abandon = 1'b0;
+  expected--;
+  open_symbol(16'd120, 2, now_ns() - DEADLINE_NS);
+  step(4);
+  if (find_ctx(16'd120) >= 0) note_error("context of symbol 120 not expired");
+  if (live_contexts() != 0) note_error("contexts live after the abandon");
+  expect_counts(0, expected, 0);
+  end_test("ul_ctx_abandon_counts_late");
+endtask
+
+// A window that opens in the cycle a context expires does not get that
+// context, one that opens a cycle later does. Around the expiry at every
+// cycle offset, the new symbol gets a context exactly when one was free in
+// the cycle its open was seen, and the expired sections count late once.
+task automatic test_expiry_meets_open();
+  longint unsigned expiry;
+  bit              old_live;
+  bit              seen_same_cycle;
+  bit              seen_after;
+  int              late_expected;
+  seen_same_cycle = 1'b0;
+  seen_after      = 1'b0;
+  for (int offset = -4; offset <= 4; offset++) begin
+    begin_test();
+    expiry = now_ns() + 200 + DEADLINE_NS;
+    open_symbol(16'd130, 2, now_ns() + 200);
+    for (int n = 1; n < 4; n++) open_symbol(SYM_W'(130 + n), 2, now_ns() + FAR_NS);
+    request(16'd130, 2, 0, 0, 1, RX_ACCEPT_C);
+    request(16'd130, 3, 1, 0, 1, RX_ACCEPT_C);
+    late_expected = 2;
+    while (longint'(block_time) + 3 * 4 < longint'(expiry)) step();
+    step(4 + offset);
+    // The open event is seen one cycle ahead of the window open, as the
+    // timebase gives it
+    old_live              = find_ctx(16'd130) >= 0;
+    ev_dl_open.valid      = 1'b1;
+    ev_dl_open.symbol     = 16'd134;
+    ev_dl_open.cfg.prbs   = PRB_W'(2);
+    ev_dl_open.cfg.layers = LAYER_CNT_W'(16);
+    ev_dl_open_start      = now_ns() + FAR_NS;
+    dl_open_ok            = 1'b1;
+    step();
+    ev_dl_open = '0;
+    dl_open_ok = 1'b0;
+    if (old_live && find_ctx(16'd130) < 0) seen_same_cycle = 1'b1;
+    if (!old_live) seen_after = 1'b1;
+    step();
+    if (old_live && find_ctx(16'd134) >= 0) begin
+      note_error($sformatf("offset %0d: the window took a context freed in its open cycle",
+                           offset));
+    end
+    if (!old_live && find_ctx(16'd134) < 0) begin
+      note_error($sformatf("offset %0d: a free context was not given to the window", offset));
+    end
+    step(4);
+    if (find_ctx(16'd130) >= 0) note_error("symbol 130 never expired");
+    if (live_contexts() != (old_live ? 3 : 4)) begin
+      note_error($sformatf("offset %0d: %0d contexts live", offset, live_contexts()));
+    end
+    // A window without a context refuses its descriptors
+    request(16'd134, 0, 0, 0, 1, old_live ? RX_CONFLICT : RX_ACCEPT_C);
+    expect_counts(0, late_expected, 0);
+    end_test($sformatf("ul_ctx_expiry_meets_open_%0d", offset + 4));
+  end
+  if (!seen_same_cycle || !seen_after) begin
+    $display("FAIL ul_ctx_expiry_meets_open_cover expiry in the open cycle %0d, before it %0d",
+             seen_same_cycle, seen_after);
+    failed++;
+  end else begin
+    $display("PASS ul_ctx_expiry_meets_open_cover");
+    passed++;
+  end
+endtask
+
 task automatic run_tests();
   test_fill_drain();
   test_overrun();
@@ -795,6 +896,8 @@ task automatic run_tests();
   test_expiry_fixed_at_alloc();
   test_expiry_mid_fill();
   test_abandon_mid_fill();
+  test_abandon_counts_late();
+  test_expiry_meets_open();
   test_conflict();
   test_ram_arbitration();
   test_reset_mid_fill();
