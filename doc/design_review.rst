@@ -7,12 +7,15 @@ errors and resets in mid-operation, and a recomputation of the budgets. Each
 fault below was shown with such a case and is fixed in the architecture and
 in the interface specification. Rows A1 to A9 come from the first round and
 rows B1 to B6 from a second round on the plan, and rows C1 to C9 from a review of the uplink plan and its specification.
+Rows C10 and C11 were found later, when a register changeover and a time
+step were worked through the RTL of the UL contexts, and were not reviewed
+by a separate round.
 
 The last column names the test or run that covers the case. Tests named
 ``top_*`` are top-level tests in ``dv/tb``, tests named ``playout_*`` are unit
 tests of the play-out (``make test-playout``), ``ctb_*`` are unit tests of
-the corner-turn buffer (``make test-ctb``), ``regs_check_codes`` is a unit
-test of the registers (``make test-timebase``), ``egress_*`` and ``ul_ctx_*``
+the corner-turn buffer (``make test-ctb``), ``regs_check_codes`` and
+``regs_check_changeover`` are unit tests of the registers (``make test-timebase``), ``egress_*`` and ``ul_ctx_*``
 are unit tests of the egress framer (``make test-egress``) and the UL
 contexts (``make test-ul-ctx``), ``make formal-playout`` is the
 bounded proof of the play-out timing, and ``make model`` runs the slot ring
@@ -224,3 +227,20 @@ models described in ``models.rst``. Every test named here passes in
      - A start may spend the gain of its own cycle. The window bound is
        unchanged, because the cap still holds one largest charge.
      - ``top_ul_full_mtu1500``
+   * - C10
+     - Rule 9 held within one set only. A commit that raised ``RX_EARLY +
+       PLAYOUT_ADVANCE`` and lowered the deadlines passed, yet at the
+       changeover a context of the old set could expire in or after the open
+       cycle of the window four symbols later, which then got no UL context.
+     - medium
+     - Rule 14 applies rule 9 to the larger figures of both sets and to the
+       spans across their slot boundary while the schedule runs.
+     - ``regs_check_changeover``, ``ul_ctx_expiry_meets_open_0`` to ``_8``
+   * - C11
+     - A time step freed the UL contexts without counting their unsent
+       sections. A symbol whose downlink had already played was not counted
+       in ``ABANDONED`` either, so its sections were lost without a count.
+     - medium
+     - Those sections count in ``UL_LATE``, one context per cycle after the
+       abandon.
+     - ``ul_ctx_abandon_counts_late``, ``ul_ctx_abandon_mid_fill``

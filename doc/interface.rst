@@ -651,8 +651,9 @@ Each symbol that gets a DL slot at its window open also gets one of four UL
 contexts. The context records ``S(n)``, the symbol number and the symbol's
 snapshot (``L`` and ``PRBS``), and holds 64 descriptor entries, one per
 ``{stream, section[1:0]}``, as on the downlink. A symbol whose window opens
-while all four UL contexts are live gets none. Check 9 of the configuration
-check keeps a passed set from needing a fifth.
+while all four UL contexts are live gets none. Its downlink is not affected.
+Checks 9 and 14 of the configuration check keep a passed set, and the
+changeover between two passed sets, from needing a fifth.
 
 A UL C-plane frame that passes checks 1 to 4 is stored in the context of its
 symbol when its entry is free (``RX_ACCEPT_C``). It is a conflict
@@ -666,16 +667,17 @@ step or a cleared ``CTRL.ENABLE`` abandons the schedule, and at the latest at
 its expiry instant ``E(n) = S(n) + max(UL_DEADLINE)``. The maximum is taken
 over the table of the set active when the context is allocated, and ``E(n)``
 stays fixed from then on. At expiry every section with a packet not yet
-started counts once in ``UL_LATE``. A context freed in a cycle in which a
-window opens is not given to that window.
+started counts once in ``UL_LATE``.
 
 The UL context of a symbol that the play-out rule abandons at its prefetch
-stays live, because that rule concerns the downlink only. Sections left
-unsent when a time step or a cleared ``CTRL.ENABLE`` frees their context are
-not counted in any UL counter. Their symbols count in ``ABANDONED`` by the
-downlink rules. A time step frees every UL context and releases every UL
-slot so that both are free in the step cycle, and a cleared ``CTRL.ENABLE``
-does the same in the abandon cycle of the stop.
+stays live, because that rule concerns the downlink only. A time step frees
+every UL context and releases every UL slot so that both are free in the
+step cycle, and a cleared ``CTRL.ENABLE`` does the same in the abandon cycle
+of the stop. Every section of those contexts with a packet not yet started
+counts once in ``UL_LATE``, as at expiry, whether or not its symbol counts
+in ``ABANDONED``. A symbol whose downlink has already played is not
+abandoned, yet its unsent sections are lost, so ``UL_LATE`` is where they
+show.
 
 Combiner intake
 ~~~~~~~~~~~~~~~
@@ -776,9 +778,16 @@ cycle. The bucket never goes negative, so the bytes of
 packets started in any window of ``T`` cycles are at most ``PACER_RATE x T /
 16`` plus the bytes of one largest packet's charge. ``PACER_RATE``,
 ``PACER_OVERHEAD`` and the cap come from the active set, and a bucket above
-a lowered cap is cut to it in the next cycle. The bound holds for packet
-starts. A MAC that holds ``m_axis_tready_i`` low delays frames already
-started, and can then see more on its own port in a window.
+a lowered cap is cut to it in the next cycle.
+
+The bound holds for packet starts. With ``m_axis_tready_i`` high, the first
+beat of every frame is offered exactly ``UL_START_LAT`` cycles after its
+start, so the frames whose first beat is offered in a window obey the same
+bound. A packet starts only while at most ``UL_START_LAT`` beats of earlier
+frames wait to be taken. A MAC that holds ``m_axis_tready_i`` low delays
+frames already started, and when it takes them again back to back a window
+can carry the rest of one frame and those ``UL_START_LAT`` beats beyond the
+bound, that is at most one largest frame plus 512 bytes.
 
 Egress frames
 ~~~~~~~~~~~~~
@@ -1059,7 +1068,8 @@ events of that cycle.
    * - 16
      - 0x340
      - UL_LATE
-     - UL sections dropped at a deadline or at their context's expiry
+     - UL sections dropped at a deadline, at their context's expiry, or when
+       a time step or a cleared ``CTRL.ENABLE`` frees their context
    * - 17
      - 0x344
      - UL_OVERRUN
@@ -1116,8 +1126,7 @@ the range rules, ahead of code 10, so code 10 never sees a zero
      - more than four UL contexts, or an expiry less than 10 ns ahead of the
        window open four symbols later, that is ``RX_EARLY + PLAYOUT_ADVANCE +
        max UL_DEADLINE + 10 >= Tmin(4)``. The margin keeps an expiry out of
-       that window's open cycle, because a context freed there is not given
-       to the window.
+       that window's open cycle.
    * - 10
      - a full UL symbol drains slower than the shortest symbol,
        ``16 x (L x PRBS x 48 + packets x (32 + PACER_OVERHEAD)) / PACER_RATE x
@@ -1128,6 +1137,16 @@ the range rules, ahead of code 10, so code 10 never sees a zero
      - a largest packet of some stream can never start before its deadline,
        ``UL_TX_OPEN + ceil((UL_START_LAT + beats - 1) x 3.125) > min
        UL_DEADLINE``
+   * - 14
+     - rule 9 fails across the changeover from the active set, that is
+       ``X + D + 10 >= T``. ``X`` is the larger ``RX_EARLY +
+       PLAYOUT_ADVANCE`` of the two sets, ``D`` the largest ``UL_DEADLINE``
+       of both tables, and ``T`` the smallest of ``Tmin(4)`` of either set
+       and ``SLOT_PERIOD' - SYM_OFFSET'[i] + SYM_OFFSET[i - 10]`` for ``i =
+       10`` to 13, where primes mark the active set. Code 14 is given only
+       when the set passes every other rule and ``STATUS.RUNNING`` is 1 in
+       the cycle the check ends. A set that applies at once meets no live
+       context.
 
 Concurrent requests
 -------------------
@@ -1189,7 +1208,9 @@ Concurrent requests
        cycle its context is freed for any reason
      - the descriptor is a conflict
    * - UL context expiry and a window open in one cycle
-     - the freed context is not given to that window
+     - the freed context is not given to that window, which then has no UL
+       context unless another is free. Checks 9 and 14 keep every passed set
+       from bringing the two within 10 ns of each other.
 
 Uplink unit interfaces
 ----------------------

@@ -5,9 +5,11 @@ module mfh_cfg_check
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   start_i,
-    input  mfh_cfg_t               cfg_i,     // held stable from start until done
+    input  mfh_cfg_t               cfg_i,         // held stable from start until done
+    input  mfh_cfg_t               cfg_active_i,
+    input  logic                   running_i,
     output logic                   done_o,
-    output logic             [3:0] code_o,    // 0 when the set passes
+    output logic             [3:0] code_o,        // 0 when the set passes
     output mfh_cfg_derived_t       derived_o
 );
 
@@ -38,6 +40,7 @@ module mfh_cfg_check
   localparam logic [3:0] CODE_PLAYOUT = 4'd11;
   localparam logic [3:0] CODE_PACER = 4'd12;
   localparam logic [3:0] CODE_TX_OPEN = 4'd13;
+  localparam logic [3:0] CODE_CHANGEOVER = 4'd14;
 
   // WIDTHS
   localparam int unsigned SUM_W = DELTA_W + 4;  // eighths of a ns and headroom
@@ -81,6 +84,11 @@ module mfh_cfg_check
     CHK_OPEN_TERM,
     CHK_OPEN_SUM,
     CHK_OPEN,
+    CHK_CROSS_BASE,
+    CHK_CROSS_MAX,
+    CHK_CROSS_SUM,
+    CHK_CROSS_MARGIN,
+    CHK_CROSS,
     CHK_DONE
   } chk_state_e;
 
@@ -106,6 +114,16 @@ module mfh_cfg_check
   logic [  SPANS-1:0][DELTA_W:0] span_q;  // later start, plus a period when it wrapped
   logic [  SPANS-1:0][DELTA_W:0] diff_q;
   logic [  SPANS-1:0][DELTA_W:0] tmin_q;
+
+  // Rule 9 across the changeover from the active set
+  logic [  DELTA_W:0]            active_span_q;
+  logic [  DELTA_W:0]            active_diff_q;
+  logic [  DELTA_W:0]            cross_span_q;
+  logic [  DELTA_W:0]            cross_diff_q;
+  logic [  DELTA_W:0]            cross_tmin_q;  // min of active Tmin(4) and the boundary spans
+  logic [DELTA_W-1:0]            cross_deadline_q;  // max over both deadline tables
+  logic [  SUM_W-1:0]            active_sum_q;
+  logic                          cross_fail_q;
 
   // Drain of a full UL symbol
   logic [  PRB_W-1:0]            per_layer_q;  // packets per layer
@@ -225,6 +243,23 @@ module mfh_cfg_check
       end
       offset_later[s] = cfg_i.sym_offset_ns[later[SYM_IDX_W-1:0]];
     end
+  end
+
+  // The four symbols after active offset i: active ones up to index 13, then the new set's
+  // from its slot start, which is never before the end of the active set's slot
+  logic [DELTA_W-1:0] active_here;
+  logic [DELTA_W-1:0] active_later;
+  logic               active_wrapped;
+  logic [DELTA_W-1:0] new_first;
+
+  always_comb begin
+    logic [INDEX_W-1:0] later;
+    later          = index_q + INDEX_W'(SPAN_STEP[SPAN_4]);
+    active_wrapped = later >= INDEX_W'(SYMBOLS_PER_SLOT);
+    if (active_wrapped) later = later - INDEX_W'(SYMBOLS_PER_SLOT);
+    active_here  = cfg_active_i.sym_offset_ns[index_q[SYM_IDX_W-1:0]];
+    active_later = cfg_active_i.sym_offset_ns[later[SYM_IDX_W-1:0]];
+    new_first    = cfg_i.sym_offset_ns[later[SYM_IDX_W-1:0]];
   end
 
   // Times eight, so that the 3.125 ns cycle stays exact
@@ -366,9 +401,18 @@ module mfh_cfg_check
       bytes_q          <= '0;
       drain_q          <= '0;
       budget_q         <= '0;
+      active_span_q    <= '0;
+      active_diff_q    <= '0;
+      cross_span_q     <= '0;
+      cross_diff_q     <= '0;
+      cross_tmin_q     <= '0;
+      cross_deadline_q <= '0;
+      active_sum_q     <= '0;
+      cross_fail_q     <= 1'b0;
     end else if (start_i) begin
-      state_q <= CHK_RANGE;
-      code_q  <= CODE_PASS;
+      state_q      <= CHK_RANGE;
+      code_q       <= CODE_PASS;
+      cross_fail_q <= 1'b0;
     end else if (fail) begin
       state_q <= CHK_DONE;
       code_q  <= fail_code;
@@ -410,10 +454,11 @@ module mfh_cfg_check
           state_q <= CHK_LATE;
         end
         CHK_LATE: begin
-          index_q <= '0;
-          phase_q <= '0;
-          tmin_q  <= '1;
-          state_q <= CHK_TMIN;
+          index_q      <= '0;
+          phase_q      <= '0;
+          tmin_q       <= '1;
+          cross_tmin_q <= '1;
+          state_q      <= CHK_TMIN;
         end
 
         // Shortest spans, three steps per start
@@ -431,14 +476,35 @@ module mfh_cfg_check
               tmin_q[s] <= diff_q[s];
             end
           end
+          unique case (phase_q)
+            2'd0: begin
+              active_span_q <= {1'b0, active_later} +
+                               (active_wrapped ? {1'b0, cfg_active_i.slot_period_ns} : '0);
+              cross_span_q <= {1'b0, new_first} + {1'b0, cfg_active_i.slot_period_ns};
+            end
+            2'd1: begin
+              active_diff_q <= active_span_q - {1'b0, active_here};
+              cross_diff_q  <= cross_span_q - {1'b0, active_here};
+            end
+            2'd2: begin
+              if (active_diff_q < cross_tmin_q) begin
+                cross_tmin_q <= active_diff_q;
+              end
+              if (active_wrapped && cross_diff_q < active_diff_q && cross_diff_q < cross_tmin_q) begin
+                cross_tmin_q <= cross_diff_q;
+              end
+            end
+            default: ;
+          endcase
           if (phase_q == 2'd2) begin
             phase_q <= '0;
             index_q <= index_q + 1'b1;
             if (index_q == INDEX_W'(SYMBOLS_PER_SLOT - 1)) begin
-              index_q        <= '0;
-              max_deadline_q <= '0;
-              min_deadline_q <= '1;
-              state_q        <= CHK_DEADLINE;
+              index_q          <= '0;
+              max_deadline_q   <= '0;
+              min_deadline_q   <= '1;
+              cross_deadline_q <= '0;
+              state_q          <= CHK_DEADLINE;
             end
           end
         end
@@ -448,6 +514,14 @@ module mfh_cfg_check
           end
           if (cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]] < min_deadline_q) begin
             min_deadline_q <= cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]];
+          end
+          if (cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]] > cross_deadline_q) begin
+            cross_deadline_q <= cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]];
+          end
+          if (cfg_active_i.ul_deadline_ns[index_q[LAYER_W-1:0]] > cross_deadline_q &&
+              cfg_active_i.ul_deadline_ns[index_q[LAYER_W-1:0]] >
+              cfg_i.ul_deadline_ns[index_q[LAYER_W-1:0]]) begin
+            cross_deadline_q <= cfg_active_i.ul_deadline_ns[index_q[LAYER_W-1:0]];
           end
           index_q <= index_q + 1'b1;
           if (index_q == INDEX_W'(LAYERS - 1)) begin
@@ -544,7 +618,32 @@ module mfh_cfg_check
           sum_q   <= open_x8 + SUM_W'(term_q);
           state_q <= CHK_OPEN;
         end
-        CHK_OPEN: state_q <= CHK_DONE;
+        CHK_OPEN: state_q <= CHK_CROSS_BASE;
+
+        // Rule 14
+        CHK_CROSS_BASE: begin
+          sum_q <= SUM_W'(cfg_i.rx_early_ns) + SUM_W'(cfg_i.playout_advance_ns);
+          active_sum_q <= SUM_W'(cfg_active_i.rx_early_ns) + SUM_W'(cfg_active_i.playout_advance_ns);
+          state_q <= CHK_CROSS_MAX;
+        end
+        CHK_CROSS_MAX: begin
+          if (active_sum_q > sum_q) begin
+            sum_q <= active_sum_q;
+          end
+          state_q <= CHK_CROSS_SUM;
+        end
+        CHK_CROSS_SUM: begin
+          sum_q   <= sum_q + SUM_W'(cross_deadline_q);
+          state_q <= CHK_CROSS_MARGIN;
+        end
+        CHK_CROSS_MARGIN: begin
+          sum_q   <= sum_q + SUM_W'(CONTEXT_MARGIN_NS);
+          state_q <= CHK_CROSS;
+        end
+        CHK_CROSS: begin
+          cross_fail_q <= (sum_q >= SUM_W'(tmin_q[SPAN_4])) || (sum_q >= SUM_W'(cross_tmin_q));
+          state_q      <= CHK_DONE;
+        end
 
         CHK_DONE: state_q <= CHK_IDLE;
         default:  state_q <= CHK_IDLE;
@@ -552,13 +651,22 @@ module mfh_cfg_check
     end
   end
 
-  assign done_o                 = state_q == CHK_DONE;
-  assign code_o                 = code_q;
+  assign done_o = state_q == CHK_DONE;
+  // The changeover rule counts only when the set will wait for a slot boundary,
+  // so it is applied with the running state of the cycle that decides that
+  assign code_o = ((code_q == CODE_PASS) && cross_fail_q && running_i) ? CODE_CHANGEOVER : code_q;
   assign derived_o.max_pkt_prbs = mpp_q;
 
   // Fields that no rule reads
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.ethertype, cfg_i.dst_mac, cfg_i.src_mac};
+
+  logic unused_active;
+  assign unused_active = ^{cfg_active_i.layers, cfg_active_i.prbs, cfg_active_i.rx_late_ns,
+                           cfg_active_i.prefetch_lead_ns, cfg_active_i.mtu,
+                           cfg_active_i.ethertype, cfg_active_i.dst_mac, cfg_active_i.src_mac,
+                           cfg_active_i.ul_tx_open_ns, cfg_active_i.pacer_rate,
+                           cfg_active_i.pacer_overhead};
 
   // The shared units run only while the sequencer waits on them
   `MFH_ASSERT(

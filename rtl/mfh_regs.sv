@@ -284,13 +284,15 @@ module mfh_regs
   mfh_cfg_derived_t                  check_derived;
 
   mfh_cfg_check u_check (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (check_start_q),
-      .cfg_i    (shadow_q),
-      .done_o   (check_done),
-      .code_o   (check_code),
-      .derived_o(check_derived)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (check_start_q),
+      .cfg_i       (shadow_q),
+      .cfg_active_i(active_q),
+      .running_i   (tb_running_i),
+      .done_o      (check_done),
+      .code_o      (check_code),
+      .derived_o   (check_derived)
   );
 
   logic check_pass;

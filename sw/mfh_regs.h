@@ -135,7 +135,8 @@ enum mfh_check_code {
   MFH_CHECK_UL_DRAIN    = 10, /* full UL symbol drains slower than a symbol */
   MFH_CHECK_PLAYOUT     = 11, /* play-out plus prefetch longer than a symbol */
   MFH_CHECK_PACER_RATE  = 12, /* PACER_RATE outside 1 to 625, checked before 4 */
-  MFH_CHECK_UL_TX_OPEN  = 13  /* largest packet cannot start before a deadline */
+  MFH_CHECK_UL_TX_OPEN  = 13, /* largest packet cannot start before a deadline */
+  MFH_CHECK_CHANGEOVER  = 14  /* rule 9 fails between the active and the new set */
 };
 
 #endif

@@ -95,3 +95,34 @@ function automatic void even_offsets(ref set_t s, input int unsigned spacing);
   for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * spacing;
   s[8'h04] = 14 * spacing;
 endfunction
+
+// Rule 14, while the schedule runs: rule 9 with the larger figures of the active
+// and the new set, against the shorter spans of both and across their slot boundary
+function automatic int unsigned model_changeover_code(set_t s, set_t active);
+  int unsigned     mpp;
+  int unsigned     own;
+  longint unsigned lead_time;
+  longint unsigned deadline;
+  longint unsigned limit;
+  own = model_code(s, mpp);
+  if (own != 0) return own;
+  lead_time = longint'(s[8'h0C]) + longint'(s[8'h08]);
+  if (longint'(active[8'h0C]) + longint'(active[8'h08]) > lead_time) begin
+    lead_time = longint'(active[8'h0C]) + longint'(active[8'h08]);
+  end
+  deadline = 0;
+  for (int unsigned i = 0; i < 16; i++) begin
+    if (s[8'h80 + 4 * i] > deadline) deadline = s[8'h80 + 4 * i];
+    if (active[8'h80 + 4 * i] > deadline) deadline = active[8'h80 + 4 * i];
+  end
+  limit = shortest_span(s, 4);
+  if (shortest_span(active, 4) < limit) limit = shortest_span(active, 4);
+  for (int unsigned i = 10; i < 14; i++) begin
+    longint unsigned span;
+    span = longint'(active[8'h04]) - longint'(active[8'h40 + 4 * i])
+        + longint'(s[8'h40 + 4 * (i - 10)]);
+    if (span < limit) limit = span;
+  end
+  if (lead_time + deadline + 10 >= limit) return 14;
+  return 0;
+endfunction

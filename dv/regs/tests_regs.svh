@@ -366,6 +366,122 @@ task automatic test_check_random();
   end_test("regs_check_random");
 endtask
 
+// Commit while the schedule runs, and apply the set at once when it passes
+task automatic commit_running(input set_t s, input set_t active, input int unsigned intended,
+                              input string what);
+  int unsigned expected;
+  int unsigned waited;
+  logic [31:0] code;
+  logic [31:0] irq_status;
+  expected = model_changeover_code(s, active);
+  if (intended != 99 && expected != intended) begin
+    fail_check($sformatf("bench: %s gives code %0d in the model, meant %0d", what, expected,
+                         intended));
+  end
+  write_reg(IRQ_STATUS, 32'h7);
+  write_reg(CHECK_CODE, 0);
+  write_set(s);
+  write_reg(CTRL, 32'h3);
+  waited = 0;
+  do begin
+    read_reg(IRQ_STATUS, irq_status);
+    waited += 3;
+  end while (!cfg_pending_valid && irq_status[1] == 1'b0 && waited < 20000);
+  read_reg(CHECK_CODE, code);
+  if (expected == 0) begin
+    if (!cfg_pending_valid) fail_check($sformatf("%s: refused with %0d", what, code));
+    @(posedge clk);
+    #1;
+    cfg_apply = 1'b1;
+    @(posedge clk);
+    #1;
+    cfg_apply = 1'b0;
+    foreach (s[offset]) expect_read(ACTIVE + 12'(offset), s[offset], {what, ": active"});
+  end else begin
+    if (cfg_pending_valid || irq_status != 32'h2 || code != expected) begin
+      fail_check($sformatf("%s: code %0d irq 0x%0h, expected code %0d", what, code,
+                           irq_status, expected));
+    end
+    foreach (active[offset]) begin
+      expect_read(ACTIVE + 12'(offset), active[offset], {what, ": active kept"});
+    end
+  end
+endtask
+
+// Rule 14 at its limits, only while the schedule runs, then random sets
+task automatic test_check_changeover();
+  set_t active;
+  set_t s;
+  int unsigned codes_seen[15];
+  start_test();
+  active = reset_set();
+  tb_running = 1'b1;
+
+  // Longer lead time against the active deadlines: 50000 + 15000 + 10 + early
+  s = active;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 40000;
+  s[8'h0C] = 77698; commit_running(s, active, 14, "early 77698 after deadline 50000");
+  s[8'h0C] = 85000; commit_running(s, active, 14, "early 85000 after deadline 50000");
+  s[8'h0C] = 77697; commit_running(s, active, 0, "early 77697 after deadline 50000");
+  active = s;
+
+  // Longer deadlines against the active lead time of 92697
+  s = reset_set(); s[8'hA0] = 50001;
+  commit_running(s, active, 14, "one deadline 50001 after early 77697");
+  s[8'hA0] = 50000; commit_running(s, active, 0, "deadline 50000 after early 77697");
+  active = s;
+
+  // The rule does not apply while the schedule is stopped
+  s = reset_set();
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 40000;
+  s[8'h0C] = 85000;
+  tb_running = 1'b0;
+  check_code(s, 0, "early 85000 while stopped");
+  tb_running = 1'b1;
+
+  // Spans across the boundary. Active offsets 10000 ns later than the new ones keep
+  // both sets' own Tmin(4) at 142708 and bring active symbol 10 to 132709 ns before
+  // new symbol 0.
+  s = reset_set();
+  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] += 10000;
+  tb_running = 1'b0;
+  check_code(s, 0, "offsets 10000 ns later while stopped");
+  tb_running = 1'b1;
+  active = s;
+  s = reset_set(); s[8'h0C] = 67699;
+  commit_running(s, active, 14, "early 67699 across the boundary");
+  s[8'h0C] = 67698; commit_running(s, active, 0, "early 67698 across the boundary");
+  active = s;
+
+  // An own rule comes first
+  s = reset_set(); s[8'h9C] = 67698;
+  commit_running(s, active, 9, "rule 9 ahead of rule 14");
+
+  // Random lead times, deadlines and early offsets, each passed set becoming the active one
+  foreach (codes_seen[c]) codes_seen[c] = 0;
+  for (int n = 0; n < 60; n++) begin
+    int unsigned code;
+    s = reset_set();
+    s[8'h0C] = $urandom_range(20000, 70000);
+    s[8'h08] = $urandom_range(0, 20000);
+    for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = $urandom_range(20000, 60000);
+    if ($urandom_range(0, 1) == 0) begin
+      s[8'h44] = $urandom_range(1, 36197);
+      s[8'h48] = $urandom_range(36198, 71874);
+      s[8'h4C] = $urandom_range(71875, 107551);
+    end
+    code = model_changeover_code(s, active);
+    codes_seen[code]++;
+    commit_running(s, active, 99, $sformatf("random changeover %0d", n));
+    if (code == 0) active = s;
+  end
+  if (codes_seen[0] == 0 || codes_seen[14] == 0 || codes_seen[9] == 0) begin
+    fail_check($sformatf("random changeovers: %0d passed, %0d code 9, %0d code 14", codes_seen[0],
+                         codes_seen[9], codes_seen[14]));
+  end
+  end_test("regs_check_changeover");
+endtask
+
 // Counters: pulses, counts, clear with an event in the clearing cycle
 task automatic test_counters();
   int unsigned expected[COUNTERS];
@@ -600,6 +716,7 @@ task automatic run_tests();
   test_commit_pending();
   test_check_codes();
   test_check_random();
+  test_check_changeover();
   test_counters();
   test_interrupts();
   test_ul_interrupts();

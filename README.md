@@ -69,7 +69,7 @@ permutation in both formats is a rotation, done by a log-depth rotator.
   per beat, a skid buffer for `m_axis_tready_i`, and frames whose slot is
   released mid-frame ended with `m_axis_tuser_o`.
 - Registers: APB4 slave with shadow and active sets, COMMIT applied at the
-  timebase's slot boundary, the configuration check with thirteen refusal
+  timebase's slot boundary, the configuration check with fourteen refusal
   codes, level interrupts and 21 saturating counters. The C header is
   `sw/mfh_regs.h`.
 
@@ -155,21 +155,26 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   of a slot after its clear (about 29 cycles at the proof size). An
   unbounded run with abc pdr did not finish. Slot reuse is covered by
   simulation only.
-- Rule 10 of the configuration check assumes one section per stream that
-  does not overlap another. Software that splits a stream into several
-  sections must leave margin, because the check sees only the registers.
-- Rule 9's 10 ns margin between an expiry and the window open four symbols
-  later holds within one register set. A commit that shortens RX_EARLY or
-  PLAYOUT_ADVANCE can still bring the two into one cycle at the changeover.
-- The pacer bounds packet starts. A MAC that holds `m_axis_tready_i` low can
-  see more than one packet over rate on its own port in a window afterwards,
-  and the top-level window check allows for that near stalls.
+- The drain rule of the configuration check (code 10) counts one section per
+  stream covering its PRBs once, because descriptors arrive at run time and
+  the check sees only the registers. Every further section of a stream adds
+  a packet header and `PACER_OVERHEAD`, and overlapping sections send their
+  PRBs twice. Software that splits or overlaps sections must keep its own
+  descriptors' drain time within the shortest symbol period. Otherwise
+  sections are dropped at their deadline or by an overrun and counted in
+  `UL_LATE` or `UL_OVERRUN`.
+- The pacer bounds packet starts to `PACER_RATE` x T / 16 bytes plus one
+  largest packet's charge in any window of T cycles, which is the
+  requirement's one packet over rate (`make test-top` checks the bucket at
+  every start). Counted at the cycle each frame's first beat is offered, the
+  MAC sees the same bound while it holds `m_axis_tready_i` high. After it
+  holds `m_axis_tready_i` low, the frames held back leave back to back, and a
+  window can carry up to one largest frame plus 512 bytes more. A MAC that
+  stalls its transmit side must buffer that burst.
 - Under MAC backpressure the top-level model can only bound a UL packet's
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
-- Sections left unsent when a time step or a cleared enable frees their UL
-  context are counted in no UL counter. Their symbols count in `ABANDONED`.
 - `.ci/run` took 16 min 47 s on an 8-core machine (`make test` 352 s,
   `make mutants` 610 s, `make formal` 955 s on two jobs beside the others).
   It has not been timed on a 2-core machine. There `make test` alone took
