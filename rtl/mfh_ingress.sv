@@ -359,46 +359,38 @@ module mfh_ingress
   end
 
   // WRITE STAGE
-  beat_flags_t                      beat;
-  beat_data_t                       beat_data;
-  record_t                          head;
-  mfh_rx_outcome_e                  decision;
-  logic                             frame_uplane_q;
-  mfh_rx_outcome_e                  frame_outcome_q;
-  logic            [           1:0] frame_slot_q;
-  logic            [     SYM_W-1:0] frame_symbol_q;
-  logic                             frame_cut_q;
-  logic                             frame_open_q;  // last beat not yet through the write stage
-  logic            [     TAG_W-1:0] frame_tag_q;
-  logic            [   LAYER_W-1:0] frame_layer_q;
-  logic signed     [      KS_W-1:0] frame_k_q;
-  logic signed     [      KS_W-1:0] frame_remaining_q;
-  logic            [BEAT_IDX_W-1:0] frame_beat_q;
-  logic            [BEAT_IDX_W-1:0] frame_last_beat_q;
-  logic            [KEEP_CNT_W-1:0] frame_last_keep_q;
-  logic            [  RE_IDX_W-1:0] frame_re_low_q;
-  logic            [  RE_IDX_W-1:0] frame_re_high_q;
-  logic                             cur_uplane;
-  mfh_rx_outcome_e                  cur_outcome;
-  logic            [           1:0] cur_slot;
-  logic            [     SYM_W-1:0] cur_symbol;
-  logic                             cur_cut;
-  logic            [     TAG_W-1:0] cur_tag;
-  logic            [   LAYER_W-1:0] cur_layer;
-  logic signed     [      KS_W-1:0] cur_k;
-  logic signed     [      KS_W-1:0] cur_remaining;
-  logic            [BEAT_IDX_W-1:0] cur_beat;
-  logic            [BEAT_IDX_W-1:0] cur_last_beat;
-  logic            [KEEP_CNT_W-1:0] cur_last_keep;
-  logic            [  RE_IDX_W-1:0] cur_re_low;
-  logic            [  RE_IDX_W-1:0] cur_re_high;
-  logic            [     LANES-1:0] lanes;
-  logic                             length_ok;
-  logic                             due;
-  logic                             cut;
-  logic                             write;
-  logic                             emit;
-  mfh_rx_outcome_e                  emit_outcome;
+  // State of the frame in flight, taken from the record at its first beat
+  typedef struct packed {
+    logic                   uplane;
+    mfh_rx_outcome_e        outcome;
+    logic [1:0]             slot;
+    logic [SYM_W-1:0]       symbol;
+    logic                   cut;
+    logic [TAG_W-1:0]       tag;
+    logic [LAYER_W-1:0]     layer;
+    logic signed [KS_W-1:0] k;
+    logic signed [KS_W-1:0] remaining;
+    logic [BEAT_IDX_W-1:0]  beat;
+    logic [BEAT_IDX_W-1:0]  last_beat;
+    logic [KEEP_CNT_W-1:0]  last_keep;
+    logic [RE_IDX_W-1:0]    re_low;
+    logic [RE_IDX_W-1:0]    re_high;
+  } frame_t;
+
+  beat_flags_t                 beat;
+  beat_data_t                  beat_data;
+  record_t                     head;
+  mfh_rx_outcome_e             decision;
+  frame_t                      frame_q;
+  frame_t                      cur;
+  logic                        frame_open_q;  // last beat not yet through the write stage
+  logic            [LANES-1:0] lanes;
+  logic                        length_ok;
+  logic                        due;
+  logic                        cut;
+  logic                        write;
+  logic                        emit;
+  mfh_rx_outcome_e             emit_outcome;
 
   assign beat      = beat_flags_q[DELAY-1];
   assign beat_data = beat_data_q[DELAY-1];
@@ -408,49 +400,35 @@ module mfh_ingress
   // The first beat takes its frame's fields from the record, later beats from
   // the frame registers.
   always_comb begin
+    cur = frame_q;
     if (beat.sop) begin
-      cur_uplane    = head.uplane;
-      cur_outcome   = decision;
-      cur_slot      = head.slot;
-      cur_symbol    = head.symbol;
-      cur_cut       = 1'b0;
-      cur_tag       = frame_tag_q + 1'b1;
-      cur_layer     = head.layer;
-      cur_k         = head.k_first;
-      cur_remaining = head.remaining;
-      cur_beat      = '0;
-      cur_last_beat = head.last_beat;
-      cur_last_keep = head.last_keep;
-      cur_re_low    = head.re_low;
-      cur_re_high   = head.re_high;
-    end else begin
-      cur_uplane    = frame_uplane_q;
-      cur_outcome   = frame_outcome_q;
-      cur_slot      = frame_slot_q;
-      cur_symbol    = frame_symbol_q;
-      cur_cut       = frame_cut_q;
-      cur_tag       = frame_tag_q;
-      cur_layer     = frame_layer_q;
-      cur_k         = frame_k_q;
-      cur_remaining = frame_remaining_q;
-      cur_beat      = frame_beat_q;
-      cur_last_beat = frame_last_beat_q;
-      cur_last_keep = frame_last_keep_q;
-      cur_re_low    = frame_re_low_q;
-      cur_re_high   = frame_re_high_q;
+      cur.uplane    = head.uplane;
+      cur.outcome   = decision;
+      cur.slot      = head.slot;
+      cur.symbol    = head.symbol;
+      cur.cut       = 1'b0;
+      cur.tag       = frame_q.tag + 1'b1;
+      cur.layer     = head.layer;
+      cur.k         = head.k_first;
+      cur.remaining = head.remaining;
+      cur.beat      = '0;
+      cur.last_beat = head.last_beat;
+      cur.last_keep = head.last_keep;
+      cur.re_low    = head.re_low;
+      cur.re_high   = head.re_high;
     end
   end
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      lanes[i] = (cur_remaining > $signed(KS_W'(i))) && (!beat.sop || FIRST_BEAT_LANES[i]);
+      lanes[i] = (cur.remaining > $signed(KS_W'(i))) && (!beat.sop || FIRST_BEAT_LANES[i]);
     end
   end
 
   // A frame whose length turns out wrong keeps the rows it wrote before its
   // last beat. The last beat itself is not written.
-  assign length_ok = (cur_beat == cur_last_beat) && (beat_data.keep_count == cur_last_keep);
-  assign due = beat.valid && cur_uplane && (cur_outcome == RX_ACCEPT_U) && (|lanes)
+  assign length_ok = (cur.beat == cur.last_beat) && (beat_data.keep_count == cur.last_keep);
+  assign due = beat.valid && cur.uplane && (cur.outcome == RX_ACCEPT_U) && (|lanes)
       && !(beat.last && !length_ok);
 
   // CONTEXT WATCH
@@ -467,7 +445,7 @@ module mfh_ingress
     return live;
   endfunction
 
-  assign cut   = cur_cut || !context_live(dl_ctx_i, cur_slot, cur_symbol);
+  assign cut   = cur.cut || !context_live(dl_ctx_i, cur.slot, cur.symbol);
   assign write = due && !cut;
 
   // Cut while REs of its range are still to come, in a beat or in a stall
@@ -475,60 +453,39 @@ module mfh_ingress
   logic frame_waiting;
   logic cut_count;
 
-  assign frame_live = context_live(dl_ctx_i, frame_slot_q, frame_symbol_q);
-  assign frame_waiting = frame_open_q && frame_uplane_q && (frame_outcome_q == RX_ACCEPT_U)
-      && (frame_remaining_q > 0);
-  assign cut_count = beat.valid ? (due && cut && !cur_cut)
-      : (frame_waiting && !frame_cut_q && !frame_live);
+  assign frame_live = context_live(dl_ctx_i, frame_q.slot, frame_q.symbol);
+  assign frame_waiting = frame_open_q && frame_q.uplane && (frame_q.outcome == RX_ACCEPT_U)
+      && (frame_q.remaining > 0);
+  assign cut_count = beat.valid ? (due && cut && !cur.cut)
+      : (frame_waiting && !frame_q.cut && !frame_live);
 
   always_comb begin
     emit         = 1'b0;
-    emit_outcome = cur_outcome;
+    emit_outcome = cur.outcome;
     if (beat.valid && beat.sop && !head.uplane) begin
       emit = 1'b1;
     end
-    if (beat.valid && beat.last && cur_uplane) begin
+    if (beat.valid && beat.last && cur.uplane) begin
       emit         = 1'b1;
-      emit_outcome = length_ok ? cur_outcome : RX_MALFORMED;
+      emit_outcome = length_ok ? cur.outcome : RX_MALFORMED;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_uplane_q    <= 1'b0;
-      frame_outcome_q   <= RX_MALFORMED;
-      frame_slot_q      <= '0;
-      frame_symbol_q    <= '0;
-      frame_cut_q       <= 1'b0;
-      frame_open_q      <= 1'b0;
-      frame_tag_q       <= '0;
-      frame_layer_q     <= '0;
-      frame_k_q         <= '0;
-      frame_remaining_q <= '0;
-      frame_beat_q      <= '0;
-      frame_last_beat_q <= '0;
-      frame_last_keep_q <= '0;
-      frame_re_low_q    <= '0;
-      frame_re_high_q   <= '0;
+      frame_q         <= '0;
+      frame_q.outcome <= RX_MALFORMED;
+      frame_open_q    <= 1'b0;
     end else if (beat.valid) begin
-      frame_uplane_q    <= cur_uplane;
-      frame_outcome_q   <= cur_outcome;
-      frame_slot_q      <= cur_slot;
-      frame_symbol_q    <= cur_symbol;
-      frame_cut_q       <= cut;
-      frame_open_q      <= !beat.last;
-      frame_tag_q       <= cur_tag;
-      frame_layer_q     <= cur_layer;
-      frame_k_q         <= cur_k + BEAT_RES;
+      frame_q           <= cur;
+      frame_q.cut       <= cut;
+      frame_q.k         <= cur.k + BEAT_RES;
       // Held once it runs out, so a long frame cannot wrap it
-      frame_remaining_q <= (cur_remaining > 0) ? cur_remaining - BEAT_RES : cur_remaining;
-      frame_beat_q      <= (&cur_beat) ? cur_beat : cur_beat + 1'b1;
-      frame_last_beat_q <= cur_last_beat;
-      frame_last_keep_q <= cur_last_keep;
-      frame_re_low_q    <= cur_re_low;
-      frame_re_high_q   <= cur_re_high;
+      frame_q.remaining <= (cur.remaining > 0) ? cur.remaining - BEAT_RES : cur.remaining;
+      frame_q.beat      <= (&cur.beat) ? cur.beat : cur.beat + 1'b1;
+      frame_open_q      <= !beat.last;
     end else begin
-      frame_cut_q <= frame_cut_q || !frame_live;
+      frame_q.cut <= frame_q.cut || !frame_live;
     end
   end
 
@@ -554,13 +511,13 @@ module mfh_ingress
   end
 
   always_ff @(posedge clk_i) begin
-    wr_slot_q    <= cur_slot;
-    wr_tag_q     <= cur_tag;
-    wr_layer_q   <= cur_layer;
-    wr_k_q       <= cur_k;
+    wr_slot_q    <= cur.slot;
+    wr_tag_q     <= cur.tag;
+    wr_layer_q   <= cur.layer;
+    wr_k_q       <= cur.k;
     wr_data_q    <= beat_data.data;
-    wr_re_low_q  <= cur_re_low;
-    wr_re_high_q <= cur_re_high;
+    wr_re_low_q  <= cur.re_low;
+    wr_re_high_q <= cur.re_high;
   end
 
   assign wr_valid_o   = wr_valid_q;
@@ -595,7 +552,7 @@ module mfh_ingress
     sent_tag_q <= {sent_tag_q[CTB_WR_LAT-2:0], wr_tag_q};
   end
 
-  assign cut_tag = beat.valid ? cur_tag : frame_tag_q;
+  assign cut_tag = beat.valid ? cur.tag : frame_q.tag;
   assign lost_tag = sent_tag_q[CTB_WR_LAT-1];
   assign lost_count = wr_discard_i && !counted_q[lost_tag] && !(cut_count && (cut_tag == lost_tag));
   assign underrun = 2'(cut_count) + 2'(lost_count);
@@ -607,7 +564,7 @@ module mfh_ingress
       for (int tag = 0; tag < TAGS; tag++) begin
         if ((cut_count && cut_tag == TAG_W'(tag)) || (lost_count && lost_tag == TAG_W'(tag))) begin
           counted_q[tag] <= 1'b1;
-        end else if (beat.valid && beat.sop && (cur_tag == TAG_W'(tag))) begin
+        end else if (beat.valid && beat.sop && (cur.tag == TAG_W'(tag))) begin
           counted_q[tag] <= 1'b0;
         end
       end
