@@ -821,18 +821,15 @@ task automatic test_abandon_counts_late();
   end_test("ul_ctx_abandon_counts_late");
 endtask
 
-// A window that opens in the cycle a context expires does not get that
-// context, one that opens a cycle later does. Around the expiry at every
-// cycle offset, the new symbol gets a context exactly when one was free in
-// the cycle its open was seen, and the expired sections count late once.
+// A window that opens in the cycle a context is freed by its expiry does not
+// get that context, one that opens a cycle later does. The open is placed
+// at every cycle from four before to four after the free, which comes in the
+// first cycle whose block time reaches E(n). The expired sections count late
+// once whatever the offset.
 task automatic test_expiry_meets_open();
   longint unsigned expiry;
+  int              cycles_to_free;
   bit              old_live;
-  bit              seen_same_cycle;
-  bit              seen_after;
-  int              late_expected;
-  seen_same_cycle = 1'b0;
-  seen_after      = 1'b0;
   for (int offset = -4; offset <= 4; offset++) begin
     begin_test();
     expiry = now_ns() + 200 + DEADLINE_NS;
@@ -840,11 +837,13 @@ task automatic test_expiry_meets_open();
     for (int n = 1; n < 4; n++) open_symbol(SYM_W'(130 + n), 2, now_ns() + FAR_NS);
     request(16'd130, 2, 0, 0, 1, RX_ACCEPT_C);
     request(16'd130, 3, 1, 0, 1, RX_ACCEPT_C);
-    late_expected = 2;
-    while (longint'(block_time) + 3 * 4 < longint'(expiry)) step();
-    step(4 + offset);
-    // The open event is seen one cycle ahead of the window open, as the
-    // timebase gives it
+    while (longint'(block_time) + 40 < longint'(expiry)) step();
+    // Cycles from this one to the first whose block time reaches E(n)
+    cycles_to_free = 0;
+    while ((time_ps + longint'(cycles_to_free) * 3125) / 1000 < expiry) cycles_to_free++;
+    // The open is seen a cycle ahead of the window, so offset 0 puts the
+    // window open in the cycle the context is freed
+    step(cycles_to_free - 1 + offset);
     old_live              = find_ctx(16'd130) >= 0;
     ev_dl_open.valid      = 1'b1;
     ev_dl_open.symbol     = 16'd134;
@@ -855,12 +854,16 @@ task automatic test_expiry_meets_open();
     step();
     ev_dl_open = '0;
     dl_open_ok = 1'b0;
-    if (old_live && find_ctx(16'd130) < 0) seen_same_cycle = 1'b1;
-    if (!old_live) seen_after = 1'b1;
+    if (old_live != (offset <= 0)) begin
+      note_error($sformatf("offset %0d: expired context %s in the cycle the open was seen",
+                           offset, old_live ? "still live" : "already free"));
+    end
+    if (offset == 0 && find_ctx(16'd130) >= 0) begin
+      note_error("offset 0: context not freed in the window-open cycle");
+    end
     step();
     if (old_live && find_ctx(16'd134) >= 0) begin
-      note_error($sformatf("offset %0d: the window took a context freed in its open cycle",
-                           offset));
+      note_error($sformatf("offset %0d: the window took a context that was not free", offset));
     end
     if (!old_live && find_ctx(16'd134) < 0) begin
       note_error($sformatf("offset %0d: a free context was not given to the window", offset));
@@ -872,16 +875,35 @@ task automatic test_expiry_meets_open();
     end
     // A window without a context refuses its descriptors
     request(16'd134, 0, 0, 0, 1, old_live ? RX_CONFLICT : RX_ACCEPT_C);
-    expect_counts(0, late_expected, 0);
+    expect_counts(0, 2, 0);
     end_test($sformatf("ul_ctx_expiry_meets_open_%0d", offset + 4));
   end
-  if (!seen_same_cycle || !seen_after) begin
-    $display("FAIL ul_ctx_expiry_meets_open_cover expiry in the open cycle %0d, before it %0d",
-             seen_same_cycle, seen_after);
-    failed++;
-  end else begin
-    $display("PASS ul_ctx_expiry_meets_open_cover");
-    passed++;
+endtask
+
+// The deadline table is read through a registered max tree, so the table of
+// the cycle five before the window open sets E(n). A change four cycles
+// before the open is not seen, one five or more cycles before it is.
+task automatic test_expiry_table_age();
+  longint unsigned start_ns;
+  mfh_cfg_t        bench_cfg;
+  bit              live;
+  for (int lead = 1; lead <= 8; lead++) begin
+    begin_test();
+    bench_cfg = cfg_active;
+    // The new table holds from the cycle after this edge, and the window
+    // opens lead cycles after that cycle
+    for (int s = 0; s < LAYERS; s++) cfg_active.ul_deadline_ns[s] = DELTA_W'(2 * DEADLINE_NS);
+    step(lead - 1);
+    start_ns = now_ns() + 200;
+    open_symbol(16'd140, 2, start_ns);
+    while (block_time < start_ns + DEADLINE_NS + 20) step();
+    live = find_ctx(16'd140) >= 0;
+    if (live != (lead >= 5)) begin
+      note_error($sformatf("table changed %0d cycles before the window open: %s deadline used",
+                           lead, live ? "new" : "old"));
+    end
+    cfg_active = bench_cfg;
+    end_test($sformatf("ul_ctx_expiry_table_age_%0d", lead));
   end
 endtask
 
@@ -894,6 +916,7 @@ task automatic run_tests();
   test_expiry();
   test_expiry_exact_cycle();
   test_expiry_fixed_at_alloc();
+  test_expiry_table_age();
   test_expiry_mid_fill();
   test_abandon_mid_fill();
   test_abandon_counts_late();
