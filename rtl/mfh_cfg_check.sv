@@ -87,7 +87,6 @@ module mfh_cfg_check
     CHK_CROSS_BASE,
     CHK_CROSS_MAX,
     CHK_CROSS_SUM,
-    CHK_CROSS_MARGIN,
     CHK_CROSS,
     CHK_DONE
   } chk_state_e;
@@ -227,6 +226,7 @@ module mfh_cfg_check
   logic                            offset_bad;
   logic [  SPANS-1:0][DELTA_W-1:0] offset_later;
   logic [  SPANS-1:0]              wrapped;
+  logic [  SPANS-1:0][INDEX_W-1:0] later_index;
 
   assign offset_here = cfg_i.sym_offset_ns[index_q[SYM_IDX_W-1:0]];
   assign offset_bad  = (index_q == INDEX_W'(SYMBOLS_PER_SLOT - 1)) ?
@@ -242,25 +242,17 @@ module mfh_cfg_check
         later = later - INDEX_W'(SYMBOLS_PER_SLOT);
       end
       offset_later[s] = cfg_i.sym_offset_ns[later[SYM_IDX_W-1:0]];
+      later_index[s]  = later;
     end
   end
 
-  // The four symbols after active offset i: active ones up to index 13, then the new set's
-  // from its slot start, which is never before the end of the active set's slot
+  // The four symbols after active offset i are active ones up to index 13 and then the new
+  // set's from its slot start, which is never before the end of the active set's slot
   logic [DELTA_W-1:0] active_here;
   logic [DELTA_W-1:0] active_later;
-  logic               active_wrapped;
-  logic [DELTA_W-1:0] new_first;
 
-  always_comb begin
-    logic [INDEX_W-1:0] later;
-    later          = index_q + INDEX_W'(SPAN_STEP[SPAN_4]);
-    active_wrapped = later >= INDEX_W'(SYMBOLS_PER_SLOT);
-    if (active_wrapped) later = later - INDEX_W'(SYMBOLS_PER_SLOT);
-    active_here  = cfg_active_i.sym_offset_ns[index_q[SYM_IDX_W-1:0]];
-    active_later = cfg_active_i.sym_offset_ns[later[SYM_IDX_W-1:0]];
-    new_first    = cfg_i.sym_offset_ns[later[SYM_IDX_W-1:0]];
-  end
+  assign active_here  = cfg_active_i.sym_offset_ns[index_q[SYM_IDX_W-1:0]];
+  assign active_later = cfg_active_i.sym_offset_ns[later_index[SPAN_4][SYM_IDX_W-1:0]];
 
   // Times eight, so that the 3.125 ns cycle stays exact
   logic [SUM_W-1:0] late_x8;
@@ -479,8 +471,8 @@ module mfh_cfg_check
           unique case (phase_q)
             2'd0: begin
               active_span_q <= {1'b0, active_later} +
-                               (active_wrapped ? {1'b0, cfg_active_i.slot_period_ns} : '0);
-              cross_span_q <= {1'b0, new_first} + {1'b0, cfg_active_i.slot_period_ns};
+                               (wrapped[SPAN_4] ? {1'b0, cfg_active_i.slot_period_ns} : '0);
+              cross_span_q <= {1'b0, offset_later[SPAN_4]} + {1'b0, cfg_active_i.slot_period_ns};
             end
             2'd1: begin
               active_diff_q <= active_span_q - {1'b0, active_here};
@@ -490,7 +482,7 @@ module mfh_cfg_check
               if (active_diff_q < cross_tmin_q) begin
                 cross_tmin_q <= active_diff_q;
               end
-              if (active_wrapped && cross_diff_q < active_diff_q && cross_diff_q < cross_tmin_q) begin
+              if (wrapped[SPAN_4] && cross_diff_q < active_diff_q && cross_diff_q < cross_tmin_q) begin
                 cross_tmin_q <= cross_diff_q;
               end
             end
@@ -633,11 +625,7 @@ module mfh_cfg_check
           state_q <= CHK_CROSS_SUM;
         end
         CHK_CROSS_SUM: begin
-          sum_q   <= sum_q + SUM_W'(cross_deadline_q);
-          state_q <= CHK_CROSS_MARGIN;
-        end
-        CHK_CROSS_MARGIN: begin
-          sum_q   <= sum_q + SUM_W'(CONTEXT_MARGIN_NS);
+          sum_q   <= sum_q + SUM_W'(cross_deadline_q) + SUM_W'(CONTEXT_MARGIN_NS);
           state_q <= CHK_CROSS;
         end
         CHK_CROSS: begin
