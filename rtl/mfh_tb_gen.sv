@@ -67,6 +67,7 @@ module mfh_tb_gen
   logic report_first_q;  // report the first scheduled slot after enable
   logic realign_q;  // period change: ceil division, then apply
   logic find_q;  // skip the symbols of the first slot that start too early
+  logic first_slot_early_q;  // the first slot after an alignment starts before T_a
   logic [DELTA_W+1:0] align_offset_q;  // added to T_a before the division
   logic [DELTA_W-1:0] period_less_one_q;
   logic [TIME_W-1:0] dividend_q;
@@ -202,9 +203,14 @@ module mfh_tb_gen
                        (cfg_active_i.sym_offset_ns[index_q] < remainder);
 
   // NEXT STATE
+  // A waiting set takes the next slot boundary. The first slot after an
+  // alignment counts as one only when it starts at or after T_a, because a
+  // slot that began before a time step has no boundary after it.
   logic pending_new_period;
+  logic take_boundary;
 
   assign pending_new_period = pending_period_i != cfg_active_i.slot_period_ns;
+  assign take_boundary = cfg_pending_valid_i & ~(find_q & first_slot_early_q);
 
   always_comb begin
     state_d = state_q;
@@ -220,9 +226,9 @@ module mfh_tb_gen
       GEN_SETTLE:       state_d = GEN_SLOT;
       GEN_SLOT: begin
         if (!full_i) begin
-          if (cfg_pending_valid_i && pending_new_period) begin
+          if (take_boundary && pending_new_period) begin
             state_d = GEN_SUM_LOW;
-          end else if (cfg_pending_valid_i) begin
+          end else if (take_boundary) begin
             state_d = GEN_SETTLE;
           end else begin
             state_d = find_q ? GEN_FIND : GEN_LOAD;
@@ -281,6 +287,7 @@ module mfh_tb_gen
       holdoff_q               <= 1'b0;
       realign_q               <= 1'b0;
       find_q                  <= 1'b0;
+      first_slot_early_q      <= 1'b0;
       align_offset_q          <= '0;
       period_less_one_q       <= '0;
       dividend_q              <= '0;
@@ -345,6 +352,7 @@ module mfh_tb_gen
         GEN_BASE_LOW: begin
           slot_start_q[HALF_W-1:0] <= base_low[HALF_W-1:0];
           start_carry_q            <= base_low[HALF_W];
+          first_slot_early_q       <= (DELTA_W + 2)'(remainder) > align_offset_q;
         end
 
         GEN_BASE_HIGH: begin
@@ -359,7 +367,7 @@ module mfh_tb_gen
         end
 
         GEN_SLOT: begin
-          if (!full_i && cfg_pending_valid_i && pending_new_period) begin
+          if (!full_i && take_boundary && pending_new_period) begin
             realign_q         <= 1'b1;
             find_q            <= 1'b0;
             divisor_q         <= pending_period_i;
@@ -455,8 +463,8 @@ module mfh_tb_gen
   // OUTPUTS
   logic take_pending;
 
-  assign take_pending = (state_q == GEN_SLOT) & ~full_i & cfg_pending_valid_i &
-                        ~pending_new_period & ~stop_i & ~start_i;
+  assign take_pending = (state_q == GEN_SLOT) & ~full_i & take_boundary & ~pending_new_period &
+                        ~stop_i & ~start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -326,12 +326,20 @@ task automatic test_holdoff_edges();
   end_test("timebase_holdoff_edges");
 endtask
 
-// A set waiting at a step applies at the first slot boundary after the new alignment
-task automatic test_step_with_pending();
+// A set waiting at a step applies at the first slot that starts at or after
+// the new alignment time T_a. With boundary_after clear, T_a + PLAYOUT_ADVANCE
+// + RX_EARLY falls 16,500 ns into slot q, which began before T_a, so slot q
+// finishes under the old set and the new period takes over from the end of
+// it. With boundary_after set, slot q starts 6,499 ns after T_a and is the
+// first slot of the new set.
+task automatic check_step_with_pending(input bit boundary_after, input string name);
   longint unsigned align_time;
   int unsigned     step_cycle;
   longint unsigned step_time;
   mfh_cfg_t        new_cfg;
+  longint unsigned lead;
+  longint unsigned q;
+  longint unsigned boundary;
   longint unsigned q_new;
   int unsigned     first_i;
   cfg_a   = make_cfg(42000, 3000, 4, 1500);
@@ -340,8 +348,10 @@ task automatic test_step_with_pending();
   cfg_set[1] = new_cfg;
   enable_now(align_time);
   run_for_ns(42000);
-  // Wait for a quiet moment, with the generator held by a full ring
-  step_time = block_at[cycle] + 64'd2_000_000;
+  lead = delta_of(cfg_a, EV_OPEN);
+  q    = (block_at[cycle] + 64'd2_000_000) / longint'(cfg_a.slot_period_ns);
+  if (boundary_after) step_time = q * longint'(cfg_a.slot_period_ns) - lead + 1;
+  else step_time = q * longint'(cfg_a.slot_period_ns) + 10000;
   jump_time(step_time, step_cycle);
   cfg_pending       = new_cfg;
   cfg_pending_valid = 1'b1;
@@ -351,16 +361,26 @@ task automatic test_step_with_pending();
   for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
   next_open_known = 1'b0;
   apply_count     = 0;
-  run_for_ns(3 * 45000);
+  run_for_ns(4 * 45000);
   if (cfg_pending_valid || apply_count != 1) fail_check("set not applied after the step");
   for (int k = 0; k < EVENTS; k++) begin
     if (!seen[k] || last_layers[k] != new_cfg.layers) begin
-      fail_check($sformatf("%s events after the step are not from the new set", EV_NAME[k]));
+      fail_check($sformatf("%s events do not end in the new set", EV_NAME[k]));
     end
   end
-  // First symbol with W >= T_a + 11,000 in the slots of the new set
-  q_new = step_time / longint'(new_cfg.slot_period_ns);
-  q_new = q_new - longint'(int'(SLOT_NUM_W'(q_new) - apply_slot));
+  // The new period starts at the first slot boundary at or after T_b
+  boundary = boundary_after ? q * longint'(cfg_a.slot_period_ns)
+                            : (q + 1) * longint'(cfg_a.slot_period_ns);
+  q_new = (boundary + longint'(new_cfg.slot_period_ns) - 1) / longint'(new_cfg.slot_period_ns);
+  if (apply_slot != SLOT_NUM_W'(q_new)) begin
+    fail_check($sformatf("set applied to slot %0d, expected %0d", apply_slot, q_new));
+  end
+  // Slot q runs to its end under the old set when it began before T_a
+  if (!boundary_after && prev_last_symbol[EV_OPEN] != number_of(q, SYMBOLS_PER_SLOT - 1)) begin
+    fail_check($sformatf("last window of the old set %0d, expected %0d",
+                         prev_last_symbol[EV_OPEN], number_of(q, SYMBOLS_PER_SLOT - 1)));
+  end
+  // First window of the new set, past the holdoff after a step into its own slot
   first_i = SYMBOLS_PER_SLOT;
   for (int unsigned i = 0; i < SYMBOLS_PER_SLOT && first_i == SYMBOLS_PER_SLOT; i++) begin
     if (instant_of(new_cfg, EV_OPEN, q_new, i) >= step_time + STEP_HOLDOFF_NS) first_i = i;
@@ -370,10 +390,15 @@ task automatic test_step_with_pending();
     first_i = 0;
   end
   if (first_symbol[EV_OPEN] != number_of(q_new, first_i)) begin
-    fail_check($sformatf("first symbol %0d after the step, expected %0d", first_symbol[EV_OPEN],
+    fail_check($sformatf("first window of the new set %0d, expected %0d", first_symbol[EV_OPEN],
                          number_of(q_new, first_i)));
   end
-  end_test("timebase_step_with_pending");
+  end_test(name);
+endtask
+
+task automatic test_step_with_pending();
+  check_step_with_pending(1'b0, "timebase_step_with_pending");
+  check_step_with_pending(1'b1, "timebase_step_with_pending_boundary");
 endtask
 
 task automatic run_tests();
