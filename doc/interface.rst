@@ -658,6 +658,8 @@ changeover between two passed sets, from needing a fifth.
 A UL C-plane frame that passes checks 1 to 4 is stored in the context of its
 symbol when its entry is free (``RX_ACCEPT_C``). It is a conflict
 (``RX_CONFLICT``) when the entry is occupied or the symbol has no UL context.
+With the frame's first beat in cycle ``t``, it is decided in cycle ``t + 3``,
+so it is a conflict when its context is freed in that cycle or earlier.
 A descriptor holds the section id, start PRB and PRB count. A descriptor
 stored while its symbol fills or is pending is sent with the others.
 
@@ -665,9 +667,17 @@ A context is freed when its symbol has been drained, when the symbol is
 discarded as incomplete, when its slot is taken by an overrun, when a time
 step or a cleared ``CTRL.ENABLE`` abandons the schedule, and at the latest at
 its expiry instant ``E(n) = S(n) + max(UL_DEADLINE)``. The maximum is taken
-over the table of the set active when the context is allocated, and ``E(n)``
-stays fixed from then on. At expiry every section with a packet not yet
-started counts once in ``UL_LATE``.
+over the table of the set that is active five cycles before the cycle in
+which the window opens, and ``E(n)`` stays fixed from then on. At expiry
+every section with a packet not yet started counts once in ``UL_LATE``.
+
+A context is freed in cycle ``f`` when it is live in ``f`` and gone from
+``f + 1``. At expiry ``f`` is the cycle before the one in which ``E(n)`` is
+reached. Expiries and drains free one context per cycle, and the release of
+an overrun goes first, so when several fall due together an expiry can come
+up to four cycles later. A symbol ended by a first beat in cycle ``b``,
+whether it is found incomplete or dropped by an overrun, has its context
+freed in cycle ``b + 1``.
 
 The UL context of a symbol that the play-out rule abandons at its prefetch
 stays live, because that rule concerns the downlink only. A time step frees
@@ -1163,8 +1173,9 @@ Concurrent requests
    * - shadow write during a commit
      - ``PSLVERR``, the shadow keeps its value
    * - time step while a set waits for its slot boundary
-     - the set stays pending and applies at the first slot boundary after
-       the new alignment
+     - the set stays pending and applies to the first slot that starts at or
+       after ``T_a``, the block time of the step cycle. Symbols scheduled in
+       a slot that began before ``T_a`` keep the old set
    * - time step during a clear
      - the clear goes on, abandoned slots start their own clear in parallel
    * - C-plane write and U-plane lookup of one entry in consecutive cycles
