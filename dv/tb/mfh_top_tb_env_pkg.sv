@@ -193,6 +193,9 @@ package mfh_top_tb_env_pkg;
     tb_cfg shadow;
     logic [31:0] irq_enable_shadow;
     logic ctrl_enable;
+    int commit_cycle;  // APB access cycle of the last COMMIT
+    int commit_busy_seen;  // last STATUS poll that found it busy, roughly
+    int commit_idle_seen;
 
     task apb_access(input bit write, input int unsigned addr, input logic [31:0] wdata,
                     input logic [3:0] strb, output logic [31:0] rdata, output logic err,
@@ -362,6 +365,7 @@ package mfh_top_tb_env_pkg;
       if (running_now && !was_enabled) wait_enable_safe();
       if (running_now) model.commit_pending = 1;
       reg_write(A_CTRL, {30'b0, 1'b1, running_now}, 4'hF, c);
+      commit_cycle = c;
       if (running_now && !was_enabled) note_enable(c);
       if (!running_now && was_enabled) note_disable(c);
       busy_expected = 1;
@@ -373,6 +377,8 @@ package mfh_top_tb_env_pkg;
         polls++;
       end while (st[1] && polls < 100000);
       idle_seen = vif.cyc;
+      commit_busy_seen = busy_seen;
+      commit_idle_seen = idle_seen;
       busy_expected = 0;
       reg_read(A_IRQ_STATUS, irq);
       reg_read(A_APPLIED_SLOT, v);
@@ -807,8 +813,9 @@ package mfh_top_tb_env_pkg;
             table_slots[key].num()
         );
       $display("INFO %s stall cycles %0d, play-out gaps %0d, counter reads %0d (racy %0d)",
-               test_name, stall_cycles, playout_gaps, model.stat_counter_reads,
-               model.stat_racy_reads);
+               test_name, stall_cycles, playout_gaps,
+               model.stat_counter_reads + ul.stat_counter_reads,
+               model.stat_racy_reads + ul.stat_racy_reads);
       $display(
           "INFO %s UL frames %0d good, %0d killed, %0d bytes, %0d beats compared, sections late %0d, overrun %0d, symbols incomplete %0d, UL descriptors refused %0d, order checks %0d",
           test_name, ul.stat_frames, ul.stat_killed, ul.stat_bytes, ul.stat_beats, ul.stat_late,
@@ -1008,6 +1015,7 @@ package mfh_top_tb_env_pkg;
 
     `include "mfh_top_tb_tests.svh"
     `include "mfh_top_tb_ul_tests.svh"
+    `include "mfh_top_tb_concurrent_tests.svh"
   endclass
 
 endpackage

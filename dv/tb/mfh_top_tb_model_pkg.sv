@@ -65,6 +65,102 @@ package mfh_top_tb_model_pkg;
     tb_cfg cfg;
   endclass
 
+  // COUNTER WINDOWS AND FAILURES
+  // Shared by the downlink and uplink models. Each counter event is held as
+  // the span of cycles in which the block may count it, and a read is
+  // checked against the events that must and may have been counted by then.
+  class tb_count_model;
+    string name;
+    int errors;
+    int ambiguous;
+    string messages[$];
+    cnt_ev_t cnt[NUM_COUNTERS][$];
+    tb_ev reads[$];
+    int stat_counter_reads;
+    int stat_racy_reads;
+
+    function void error(int c, string text);
+      errors++;
+      if (messages.size() < 30) messages.push_back($sformatf("cycle %0d: %s", c, text));
+      if (errors <= 30) $display("%s ERROR cycle %0d: %s", name, c, text);
+    endfunction
+
+    function void undecided(int c, string text);
+      ambiguous++;
+      if (messages.size() < 30)
+        messages.push_back($sformatf("cycle %0d: undecided stimulus: %s", c, text));
+      $display("%s UNDECIDED cycle %0d: %s", name, c, text);
+    endfunction
+
+    function void count(int unsigned idx, int lo, int hi, int amount = 1, bit maybe = 0);
+      cnt_ev_t ev;
+      if (amount == 0) return;
+      ev.lo = lo;
+      ev.hi = hi;
+      ev.amount = amount;
+      ev.maybe = maybe;
+      cnt[idx].push_back(ev);
+    endfunction
+
+    // An event counted in the cycle of the clearing write is kept
+    function void clear_counter(int unsigned idx, int c);
+      cnt_ev_t kept[$];
+      foreach (cnt[idx][n]) begin
+        cnt_ev_t ev = cnt[idx][n];
+        if (ev.hi < c) continue;
+        if (ev.lo < c) begin
+          ev.maybe = 1;
+          ev.lo = c;
+        end
+        kept.push_back(ev);
+      end
+      cnt[idx] = kept;
+    endfunction
+
+    function void check_read(tb_ev rd);
+      int lo_sum, hi_sum;
+      lo_sum = 0;
+      hi_sum = 0;
+      foreach (cnt[rd.index][n]) begin
+        cnt_ev_t ev = cnt[rd.index][n];
+        if (!ev.maybe && ev.hi <= rd.cycle - 3) lo_sum += ev.amount;
+        if (ev.lo <= rd.cycle + 3) hi_sum += ev.amount;
+      end
+      stat_counter_reads++;
+      if (lo_sum != hi_sum) stat_racy_reads++;
+      if (int'(rd.value) < lo_sum || int'(rd.value) > hi_sum) begin
+        if (lo_sum == hi_sum)
+          error(rd.cycle, $sformatf(
+                "counter %s read %0d, expected %0d", counter_name(rd.index), rd.value, lo_sum));
+        else
+          error(rd.cycle, $sformatf(
+                "counter %s read %0d, expected %0d to %0d",
+                counter_name(
+                    rd.index
+                ),
+                rd.value,
+                lo_sum,
+                hi_sum
+                ));
+      end
+    endfunction
+
+    // Reads taken before cycle c
+    function void check_reads_before(int c);
+      while (reads.size() > 0 && reads[0].cycle < c) check_read(reads.pop_front());
+    endfunction
+
+    // Counter read or clearing write of the bench
+    function void counter_event(tb_ev ev);
+      if (ev.kind == EV_CNT_READ) begin
+        reads.push_back(ev);
+      end else if (ev.kind == EV_CNT_CLEAR) begin
+        check_reads_before(ev.cycle);
+        clear_counter(ev.index, ev.cycle);
+      end
+    endfunction
+  endclass
+
   // SCHEDULED SYMBOL
   class tb_sym;
     longint unsigned q;
@@ -123,15 +219,11 @@ package mfh_top_tb_model_pkg;
   endclass
 
   // REFERENCE MODEL
-  class tb_model;
+  class tb_model extends tb_count_model;
     // bench history, written in bench time
     longint unsigned time_hist[1<<HIST_BITS];
     bit step_hist[1<<HIST_BITS];
 
-    // failures
-    int errors;
-    int ambiguous;
-    string messages[$];
     int beat_errors;
 
     // configuration
@@ -187,10 +279,7 @@ package mfh_top_tb_model_pkg;
     tb_outcome deferred[$];
     tb_outcome ul_recent[$];
 
-    // counters
-    cnt_ev_t cnt[NUM_COUNTERS][$];
     tb_ev events[$];
-    tb_ev reads[$];
 
     // cover points, hit counts by name
     int cover_hits[string];
@@ -206,34 +295,19 @@ package mfh_top_tb_model_pkg;
     int stat_aborted;
     int stat_beats;
     int stat_first_beats;
-    int stat_counter_reads;
-    int stat_racy_reads;
     int last_cycle;
     bit stage_a_done;
     int reset_release;
 
     function new();
+      name = "MODEL";
       active  = new();
       gen_cfg = active;
       do_reset(0);
     endfunction
 
-    function void hit(string name);
-      cover_hits[name] = cover_hits.exists(name) ? cover_hits[name] + 1 : 1;
-    endfunction
-
-    // MESSAGES
-    function void error(int c, string text);
-      errors++;
-      if (messages.size() < 30) messages.push_back($sformatf("cycle %0d: %s", c, text));
-      if (errors <= 30) $display("MODEL ERROR cycle %0d: %s", c, text);
-    endfunction
-
-    function void undecided(int c, string text);
-      ambiguous++;
-      if (messages.size() < 30)
-        messages.push_back($sformatf("cycle %0d: undecided stimulus: %s", c, text));
-      $display("MODEL UNDECIDED cycle %0d: %s", c, text);
+    function void hit(string point);
+      cover_hits[point] = cover_hits.exists(point) ? cover_hits[point] + 1 : 1;
     endfunction
 
     // TIME
@@ -253,64 +327,11 @@ package mfh_top_tb_model_pkg;
       return c + int'(((x_ns - now_ns) * 8 + 24) / 25);
     endfunction
 
-    // COUNTERS
-    function void count(int unsigned idx, int lo, int hi, int amount = 1);
-      cnt_ev_t ev;
-      if (amount == 0) return;
-      ev.lo = lo;
-      ev.hi = hi;
-      ev.amount = amount;
-      ev.maybe = 0;
-      cnt[idx].push_back(ev);
-    endfunction
-
-    function void clear_counter(int unsigned idx, int c);
-      cnt_ev_t kept[$];
-      foreach (cnt[idx][n]) begin
-        cnt_ev_t ev = cnt[idx][n];
-        if (ev.hi < c) continue;
-        if (ev.lo < c) begin
-          ev.maybe = 1;
-          ev.lo = c;
-        end
-        kept.push_back(ev);
-      end
-      cnt[idx] = kept;
-    endfunction
-
-    function void check_read(tb_ev rd);
-      int lo_sum, hi_sum;
-      lo_sum = 0;
-      hi_sum = 0;
-      foreach (cnt[rd.index][n]) begin
-        cnt_ev_t ev = cnt[rd.index][n];
-        if (!ev.maybe && ev.hi <= rd.cycle - 3) lo_sum += ev.amount;
-        if (ev.lo <= rd.cycle + 3) hi_sum += ev.amount;
-      end
-      stat_counter_reads++;
-      if (lo_sum != hi_sum) stat_racy_reads++;
-      if (int'(rd.value) < lo_sum || int'(rd.value) > hi_sum) begin
-        if (lo_sum == hi_sum)
-          error(rd.cycle, $sformatf(
-                "counter %s read %0d, expected %0d", counter_name(rd.index), rd.value, lo_sum));
-        else
-          error(rd.cycle, $sformatf(
-                "counter %s read %0d, expected %0d to %0d",
-                counter_name(
-                    rd.index
-                ),
-                rd.value,
-                lo_sum,
-                hi_sum
-                ));
-      end
-    endfunction
-
     // RESET
     function void do_reset(int c);
       // reads before the reset see the counts before it
       settle_outcomes(NEVER);
-      while (reads.size() > 0 && reads[0].cycle < c) check_read(reads.pop_front());
+      check_reads_before(c);
       running   = 0;
       stop_at   = NEVER;
       align_end = -NEVER;
@@ -565,10 +586,11 @@ package mfh_top_tb_model_pkg;
         fr_writing = 0;
         hit("underrun_tail_not_taken");
       end
+      // the counter takes an underrun of cycle x at the end of cycle x + 1
       foreach (lost_first[pkt]) begin
         int x;
         x = lost_now[pkt] ? c : lost_first[pkt] + ROW_WRITE_LAT;
-        count(C_DL_UNDERRUN, x, x);
+        count(C_DL_UNDERRUN, x + 1, x + 1);
         hit("underrun");
         if (x > c) hit("underrun_at_first_lost_beat");
       end
@@ -950,12 +972,7 @@ package mfh_top_tb_model_pkg;
             active  = ev.cfg;
             gen_cfg = ev.cfg;
           end
-          EV_CNT_READ: reads.push_back(ev);
-          EV_CNT_CLEAR: begin
-            // reads before the clearing write see the old count
-            while (reads.size() > 0 && reads[0].cycle < ev.cycle) check_read(reads.pop_front());
-            clear_counter(ev.index, ev.cycle);
-          end
+          EV_CNT_READ, EV_CNT_CLEAR: counter_event(ev);
           default: ;
         endcase
       end
@@ -1026,7 +1043,7 @@ package mfh_top_tb_model_pkg;
     // Remaining counter reads at the end of a test
     function void flush();
       settle_outcomes(NEVER);
-      while (reads.size() > 0) check_read(reads.pop_front());
+      check_reads_before(NEVER);
     endfunction
 
     // EXACT-CYCLE CHECK

@@ -143,17 +143,11 @@ package mfh_top_tb_ul_model_pkg;
   // UPLINK REFERENCE MODEL
   // Runs in step with the downlink model, one cycle record at a time, and
   // takes the schedule, the block time and the active set from it.
-  class tb_ul_model;
+  class tb_ul_model extends tb_count_model;
     tb_model dl;
 
-    int errors;
-    int ambiguous;
-    string messages[$];
     int frame_errors;
-
-    cnt_ev_t cnt[NUM_COUNTERS][$];
     tb_ev events[$];
-    tb_ev reads[$];
 
     ul_ctx ctxs[$];
     tb_sym allocated[$];
@@ -196,90 +190,18 @@ package mfh_top_tb_ul_model_pkg;
 
     function new(tb_model dl_in);
       dl = dl_in;
+      name = "UL MODEL";
       trace = $test$plusargs("UL_TRACE");
       do_reset(0);
     endfunction
 
-    // MESSAGES
-    function void error(int c, string text);
-      errors++;
-      if (messages.size() < 30) messages.push_back($sformatf("cycle %0d: %s", c, text));
-      if (errors <= 30) $display("UL MODEL ERROR cycle %0d: %s", c, text);
-    endfunction
-
-    function void undecided(int c, string text);
-      ambiguous++;
-      if (messages.size() < 30)
-        messages.push_back($sformatf("cycle %0d: undecided stimulus: %s", c, text));
-      $display("UL MODEL UNDECIDED cycle %0d: %s", c, text);
-    endfunction
-
-    function void hit(string name);
-      dl.hit(name);
+    function void hit(string point);
+      dl.hit(point);
     endfunction
 
     // COUNTERS
-    function void count(int unsigned idx, int lo, int hi, int amount = 1, bit maybe = 0);
-      cnt_ev_t ev;
-      if (amount == 0) return;
-      ev.lo = lo;
-      ev.hi = hi;
-      ev.amount = amount;
-      ev.maybe = maybe;
-      cnt[idx].push_back(ev);
-    endfunction
-
-    function void clear_counter(int unsigned idx, int c);
-      cnt_ev_t kept[$];
-      foreach (cnt[idx][n]) begin
-        cnt_ev_t ev = cnt[idx][n];
-        if (ev.hi < c) continue;
-        if (ev.lo < c) begin
-          ev.maybe = 1;
-          ev.lo = c;
-        end
-        kept.push_back(ev);
-      end
-      cnt[idx] = kept;
-    endfunction
-
-    function void check_read(tb_ev rd);
-      int lo_sum, hi_sum;
-      lo_sum = 0;
-      hi_sum = 0;
-      foreach (cnt[rd.index][n]) begin
-        cnt_ev_t ev = cnt[rd.index][n];
-        if (!ev.maybe && ev.hi <= rd.cycle - 3) lo_sum += ev.amount;
-        if (ev.lo <= rd.cycle + 3) hi_sum += ev.amount;
-      end
-      dl.stat_counter_reads++;
-      if (lo_sum != hi_sum) dl.stat_racy_reads++;
-      if (int'(rd.value) < lo_sum || int'(rd.value) > hi_sum) begin
-        if (lo_sum == hi_sum)
-          error(rd.cycle, $sformatf(
-                "counter %s read %0d, expected %0d", counter_name(rd.index), rd.value, lo_sum));
-        else
-          error(rd.cycle, $sformatf(
-                "counter %s read %0d, expected %0d to %0d",
-                counter_name(
-                    rd.index
-                ),
-                rd.value,
-                lo_sum,
-                hi_sum
-                ));
-      end
-    endfunction
-
     function void bench_events(int c);
-      while (events.size() > 0 && events[0].cycle <= c) begin
-        tb_ev ev = events.pop_front();
-        if (ev.kind == EV_CNT_READ) reads.push_back(ev);
-        else if (ev.kind == EV_CNT_CLEAR) begin
-          while (reads.size() > 0 && reads[0].cycle < ev.cycle) check_read(reads.pop_front());
-          clear_counter(ev.index, ev.cycle);
-        end
-      end
+      while (events.size() > 0 && events[0].cycle <= c) counter_event(events.pop_front());
       while (reads.size() > 0 && reads[0].cycle + 2 * UL_SLACK <= c &&
              !(unsettled.size() > 0 && unsettled[0].lo <= reads[0].cycle + 3))
       check_read(reads.pop_front());
@@ -287,12 +209,12 @@ package mfh_top_tb_ul_model_pkg;
 
     function void flush();
       settle(NEVER);
-      while (reads.size() > 0) check_read(reads.pop_front());
+      check_reads_before(NEVER);
     endfunction
 
     // RESET
     function void do_reset(int c);
-      while (reads.size() > 0 && reads[0].cycle < c) check_read(reads.pop_front());
+      check_reads_before(c);
       for (int n = int'(C_UL_INCOMPLETE); n < int'(NUM_COUNTERS); n++) cnt[n].delete();
       ctxs.delete();
       allocated.delete();

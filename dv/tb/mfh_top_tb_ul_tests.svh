@@ -815,7 +815,7 @@ task t_ul_random();
   read_counters();
 endtask
 
-// Uplink tests, and the verdict on a name no list knows
+// Uplink tests
 task run_ul_test(string name);
   case (name)
     "top_ul_full_mtu9000": t_ul_full(9000);
@@ -840,6 +840,6 @@ task run_ul_test(string name);
     "top_ul_full_after_last_column": t_ul_last_column();
     "top_ul_release_under_stalled_frame": t_ul_release_under_stalled_frame();
     "top_ul_random_1", "top_ul_random_2", "top_ul_random_3": t_ul_random();
-    default: bench_error($sformatf("unknown test %s", name));
+    default: run_concurrent_test(name);
   endcase
 endtask

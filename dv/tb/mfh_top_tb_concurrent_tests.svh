@@ -1,0 +1,721 @@
+// REQUESTS THAT MEET ON ONE RESOURCE
+
+// APB transfers back to back, an access phase every second cycle
+bit burst_write[$];
+int unsigned burst_addr[$];
+logic [31:0] burst_data[$];
+logic [31:0] burst_rdata[$];
+logic burst_err[$];
+int burst_cycle[$];
+
+function void burst_add(bit write, int unsigned addr, logic [31:0] data = '0);
+  burst_write.push_back(write);
+  burst_addr.push_back(addr);
+  burst_data.push_back(data);
+endfunction
+
+// Runs the queued transfers with the first access phase in cycle w
+task burst_run(int w);
+  if (vif.cyc > w - 2) bench_error($sformatf("APB burst meant for cycle %0d asked in %0d", w, vif.cyc));
+  wait_cycle(w - 2);
+  burst_rdata.delete();
+  burst_err.delete();
+  burst_cycle.delete();
+  @(negedge vif.clk);
+  foreach (burst_addr[k]) begin
+    vif.psel_i = 1;
+    vif.penable_i = 0;
+    vif.pwrite_i = burst_write[k];
+    vif.paddr_i = APB_AW'(burst_addr[k]);
+    vif.pwdata_i = burst_data[k];
+    vif.pstrb_i = burst_write[k] ? 4'hF : 4'h0;
+    vif.pprot_i = 3'b000;
+    @(negedge vif.clk);
+    vif.penable_i = 1;
+    burst_cycle.push_back(vif.cyc);
+    @(negedge vif.clk);
+    burst_rdata.push_back(apb_rdata_seen);
+    burst_err.push_back(apb_err_seen);
+    if (apb_ready_seen !== 1'b1)
+      bench_error($sformatf("pready_o low in the access phase at 0x%03x", burst_addr[k]));
+  end
+  vif.psel_i = 0;
+  vif.penable_i = 0;
+  vif.pwrite_i = 0;
+  if (burst_cycle[0] != w)
+    bench_error($sformatf("APB burst started in cycle %0d, meant for %0d", burst_cycle[0], w));
+  burst_write.delete();
+  burst_addr.delete();
+  burst_data.delete();
+endtask
+
+// PSLVERR of every transfer of the last burst, transfer 0 in bit 0
+function void burst_expect_errors(string what, int unsigned expected);
+  foreach (burst_err[k])
+  if (burst_err[k] !== expected[k])
+    bench_error($sformatf(
+                "%s: transfer %0d in cycle %0d gave PSLVERR %0b, expected %0b",
+                what,
+                k,
+                burst_cycle[k],
+                burst_err[k],
+                expected[k]
+                ));
+endfunction
+
+// Sends a one-beat descriptor on exactly cycle c
+task descriptor_at(int unsigned msg, int unsigned stream, tb_sym s, int unsigned section,
+                   int unsigned start, int unsigned count, int c);
+  send(cplane(msg, stream, s.label, section, start, count, next_seq(msg, stream)), c, 1);
+endtask
+
+// Start cycle of the UL frame of a symbol, stream and start PRB, with the
+// port ready throughout. Returns -1 when there is none and sets killed.
+function int ul_start_of(int unsigned label, int unsigned stream, int unsigned start_prb,
+                         output bit killed);
+  killed = 0;
+  foreach (tx_log[i])
+  if (tx_log[i].hdr.symbol == 16'(label) && tx_log[i].hdr.stream == 8'(stream) &&
+      tx_log[i].hdr.start_prb == 16'(start_prb)) begin
+    killed = tx_log[i].killed;
+    return tx_log[i].o_first - int'(UL_START_LAT_CYCLES);
+  end
+  return -1;
+endfunction
+
+// COUNTERS AND REGISTERS
+
+// Clearing writes to DL_UNDERRUN around the cycle that counts an underrun.
+// The underrun of a tail held past the prefetch belongs to the prefetch cycle
+// X and is counted at the end of X + 1.
+task t_counter_clear_same_cycle();
+  tb_cfg c;
+  tb_sym s;
+  tb_frame f;
+  int cw, cf, w;
+  int clear_at[4] = '{-1, 1, 0, 2};  // clearing write after the prefetch, -1 for none
+  int reads[4] = '{1, 1, 1, 0};
+  c = small_cfg(16, 2);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+  foreach (clear_at[n]) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns) + 1;
+    cf = cycle_at(s.f_ns);
+    send_section(1, s, 1, 0, 16, 187, cw);
+    send(cplane(2, 0, s.label, 0, 0, 16, next_seq(2, 0)), cw);
+    f = uplane(0, s.label, 0, 0, 16, next_seq(1, 0));
+    f.pause_beat = 6;
+    f.pause_cycles = cycle_at(s.p_ns) + int'(c.k_res()) + 100 - cw;
+    send(f, cw);
+    if (clear_at[n] >= 0) begin
+      wait_cycle(cf + clear_at[n] - 2);
+      reg_write(A_COUNTER + 4 * C_DL_UNDERRUN, 32'hFFFF_FFFF, 4'hF, w);
+      if (w != cf + clear_at[n])
+        bench_error($sformatf(
+                    "clearing write in cycle %0d, meant for %0d", w, cf + clear_at[n]));
+    end
+    wait_cycle(cf + 40);
+    expect_counter(C_DL_UNDERRUN, reads[n]);
+    wait_tx_idle();
+    s = sym_after(sym_after(s));
+  end
+  wait_played(s);
+  read_counters();
+endtask
+
+// COMMIT and shadow writes while a commit is checked and while the checked
+// set waits for its slot boundary
+task t_busy_writes();
+  tb_cfg c, c2;
+  tb_sym s, slot_start;
+  logic [31:0] v, applied;
+  int w, limit, check_span;
+  c = small_cfg(8, 4);
+  bring_up(c);
+  check_span = commit_idle_seen - commit_cycle;
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 2);
+
+  // The generator is inside slot q from its first symbol start on, and
+  // cannot reach slot q + 1 before S(q, 5).
+  slot_start = sym(s.q + 1, 0);
+  limit = cycle_at(sym(s.q + 1, 5).s_ns) - 100;
+  c2 = c.copy();
+  c2.set_carrier(12, 4);
+  write_shadows(c2);
+  wr(A_IRQ_STATUS, IRQ_APPLIED | IRQ_REFUSED);
+  wait_cycle(cycle_at(slot_start.s_ns));
+  model.commit_pending = 1;
+
+  // COMMIT, a shadow write, a COMMIT that clears ENABLE and a STATUS read, back to back
+  burst_add(1, A_CTRL, CTRL_ENABLE | CTRL_COMMIT);
+  burst_add(1, A_SHADOW + 4 * W_CARRIER, 32'h0004_0010);
+  burst_add(1, A_CTRL, CTRL_COMMIT);
+  burst_add(0, A_STATUS);
+  w = vif.cyc + 4;
+  burst_run(w);
+  commit_cycle = w;
+  burst_expect_errors("writes during the check", 4'b0110);
+  if (burst_rdata[3][1:0] !== 2'b11)
+    bench_error($sformatf("STATUS 0x%0x six cycles after COMMIT, expected RUNNING and BUSY",
+                          burst_rdata[3]));
+  busy_expected = 1;
+  model.hit("pslverr_shadow_while_busy");
+  model.hit("pslverr_commit_while_busy");
+
+  // the same once the check is over, framed by two STATUS reads
+  for (int k = 1; k <= 3; k++) begin
+    burst_add(0, A_STATUS);
+    burst_add(1, A_CTRL, CTRL_COMMIT);
+    burst_add(1, A_SHADOW + 4 * W_RX_EARLY, 32'd9999);
+    burst_add(1, A_CTRL, CTRL_ENABLE | CTRL_COMMIT);
+    burst_add(0, A_STATUS);
+    burst_run(w + 2000 * k);
+    burst_expect_errors("writes while the set waits", 5'b01110);
+    if (burst_rdata[0][1:0] !== 2'b11 || burst_rdata[4][1:0] !== 2'b11)
+      bench_error($sformatf("STATUS 0x%0x and 0x%0x around the writes, expected RUNNING and BUSY",
+                            burst_rdata[0], burst_rdata[4]));
+  end
+  if (vif.cyc > limit) bench_error("the writes ran past the earliest slot boundary");
+  if (check_span >= 2000)
+    bench_error($sformatf("a stopped check took %0d cycles, so the writes may meet the check",
+                          check_span));
+
+  // the checked set applies, the refused writes left nothing behind
+  commit_busy_seen = vif.cyc;
+  do begin
+    commit_busy_seen = vif.cyc;
+    reg_read(A_STATUS, v);
+  end while (v[1]);
+  commit_idle_seen = vif.cyc;
+  busy_expected = 0;
+  reg_read(A_IRQ_STATUS, v);
+  if (v[1:0] !== 2'b01) bench_error($sformatf("IRQ_STATUS 0x%0x after the commit", v));
+  reg_read(A_APPLIED_SLOT, applied);
+  begin
+    tb_ev ev = new();
+    ev.cycle = commit_busy_seen;
+    ev.index = commit_idle_seen;
+    ev.kind  = EV_FORMAT;
+    ev.cfg   = c2.copy();
+    model.events.push_back(ev);
+  end
+  model.apply_slot_q.push_back(applied);
+  model.apply_cfg_q.push_back(c2.copy());
+  model.epoch_slot_q.push_back(applied);
+  model.epoch_cfg_q.push_back(c2.copy());
+  model.commit_pending = 0;
+  cfg_active = c2.copy();
+  reg_read(A_ACTIVE + 4 * W_CARRIER, v);
+  if (v !== c2.w[W_CARRIER]) bench_error($sformatf("active CARRIER 0x%0x, expected the checked set", v));
+  reg_read(A_ACTIVE + 4 * W_RX_EARLY, v);
+  if (v !== c2.w[W_RX_EARLY]) bench_error($sformatf("active RX_EARLY %0d, expected the checked set", v));
+  reg_read(A_SHADOW + 4 * W_CARRIER, v);
+  reg_read(A_SHADOW + 4 * W_RX_EARLY, v);
+  reg_read(A_CTRL, v);
+  if (v[0] !== 1'b1) bench_error("a refused COMMIT that cleared ENABLE stopped the schedule");
+
+  // no second check and no second apply
+  wr(A_IRQ_STATUS, IRQ_APPLIED | IRQ_REFUSED);
+  wait_cycles(int'(c.period() * 8 / 25) + 2000);
+  reg_read(A_IRQ_STATUS, v);
+  if (v[1:0] !== 2'b00) bench_error($sformatf("IRQ_STATUS 0x%0x a slot after the commit", v));
+  reg_read(A_STATUS, v);
+  if (v[1:0] !== 2'b01) bench_error($sformatf("STATUS 0x%0x a slot after the commit", v));
+  reg_read(A_APPLIED_SLOT, v);
+  if (v !== applied) bench_error($sformatf("APPLIED_SLOT moved from %0d to %0d", applied, v));
+
+  s = sym(longint'(v) + 1, 0, c2);
+  run_symbols(s, 3);
+  wait_played(s);
+  read_counters();
+endtask
+
+// A time step once the check is over and the set waits for its boundary
+task t_step_commit_waiting();
+  tb_cfg c, c2;
+  tb_sym s, n2, slot_start;
+  longint unsigned first_q;
+  int check_span, step_at, limit;
+  c = small_cfg(8, 4);
+  bring_up(c);
+  check_span = commit_idle_seen - commit_cycle;
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 3);
+  c2 = c.copy();
+  c2.set_carrier(8, 8);
+  n2 = sym(s.q + 9, 5);
+  first_q = n2.q;
+  slot_start = sym(s.q + 1, 0);
+  limit = cycle_at(sym(s.q + 1, 5).s_ns) - 100;
+  wait_cycle(cycle_at(slot_start.s_ns));
+  commit_cycle = -1;
+  fork
+    begin
+      traffic_safe = c;
+      commit_ok(c2);
+    end
+    begin
+      while (commit_cycle < 0) @(negedge vif.clk);
+      step_at = commit_cycle + 3000;
+      wait_cycle(step_at - 2);
+      timeline_step(step_at, n2.w_ns - HOLDOFF_NS - 2);
+    end
+  join
+  traffic_safe = null;
+  if (3000 <= check_span)
+    bench_error($sformatf("a stopped check took %0d cycles, so the step may meet the check",
+                          check_span));
+  if (step_at + int'(TIME_LATENCY) > limit) bench_error("the step came after the earliest slot boundary");
+  if (commit_busy_seen - 4 <= step_at + int'(TIME_LATENCY))
+    bench_error("the set was no longer pending at the step");
+  if (last_applied_slot != first_q + 1)
+    bench_error($sformatf(
+                "set applied at slot %0d, expected %0d, the first boundary after the step",
+                last_applied_slot,
+                first_q + 1
+                ));
+  s = sym(first_q + 1, 0, c2);
+  run_symbols(s, 4);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_TIME_STEPS, 1);
+endtask
+
+// DOWNLINK
+
+// Time steps right after a last beat and in the middle of clears. The
+// symbols after each step find every slot cleared, although they write only
+// a few REs of two layers.
+task t_step_during_clear();
+  tb_cfg c;
+  tb_sym s, played, n2;
+  int cs;
+  int after_last[2] = '{0, 1500};  // cycles from the end of a play-out to the step
+  c = small_cfg(8, 16);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  foreach (after_last[n]) begin
+    played = sym_after(s);
+    run_symbols(s, 2);
+    if (n == 1) run_symbols(s, 1);
+    cs = cycle_at(played.p_ns) + int'(c.k_res()) + after_last[n] - int'(TIME_LATENCY);
+    n2 = sym(s.q + 5, 3 + n);
+    wait_cycle(cs - 2);
+    timeline_step(cs, n2.w_ns - HOLDOFF_NS - 2);
+    s = n2;
+    for (int k = 0; k < 3; k++) begin
+      wait_cycle(cycle_at(s.w_ns) - 4);
+      send(cplane(2, k % 2, s.label, 0, 0, 8, next_seq(2, k % 2)), cycle_at(s.w_ns) + 1);
+      send(uplane(k % 2, s.label, 0, 1, 3, next_seq(1, k % 2)), cycle_at(s.w_ns) + 1);
+      s = sym_after(s);
+    end
+  end
+  run_symbols(s, 2);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_TIME_STEPS, 2);
+  expect_counter(C_DL_MISSING, 6);
+endtask
+
+// A descriptor and a packet of its entry in consecutive cycles, and packets
+// of one section back to back in every order
+task t_section_back_to_back();
+  tb_cfg c;
+  tb_sym s;
+  int cw, t;
+  c = small_cfg(8, 4);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 3; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns) + 2;
+    for (int l = 1; l < 4; l++) descriptor_at(2, l, s, l, 0, 8, cw + l - 1);
+    t = cw + 3;
+    // descriptor, then a packet of its entry in the next cycle (four beats each)
+    descriptor_at(2, 0, s, 0, 0, 8, t);
+    send(uplane(0, s.label, 0, 0, 4, next_seq(1, 0)), t + 1, 1);
+    send(uplane(0, s.label, 0, 4, 4, next_seq(1, 0)), t + 5, 1);
+    // an overlap right behind is a duplicate by PRB, and the rest follows
+    send(uplane(1, s.label, 1, 0, 4, next_seq(1, 1)), t + 9, 1);
+    send(uplane(1, s.label, 1, 2, 4, next_seq(1, 1)), t + 13, 1);
+    send(uplane(1, s.label, 1, 4, 4, next_seq(1, 1)), t + 17, 1);
+    // a gap right behind is accepted and leaves the section incomplete
+    send(uplane(2, s.label, 2, 0, 4, next_seq(1, 2)), t + 21, 1);
+    send(uplane(2, s.label, 2, 6, 2, next_seq(1, 2)), t + 25, 1);
+    // the lower half right behind the upper one is a duplicate
+    send(uplane(3, s.label, 3, 4, 4, next_seq(1, 3)), t + 27, 1);
+    send(uplane(3, s.label, 3, 0, 4, next_seq(1, 3)), t + 31, 1);
+    s = sym_after(s);
+  end
+  wait_played(s);
+  read_counters();
+  expect_counter(C_RX_ACCEPT_U, 3 * 7);
+  expect_counter(C_RX_ACCEPT_C, 3 * 4);
+  expect_counter(C_RX_DUPLICATE, 3 * 2);
+  expect_counter(C_DL_MISSING, 3 * 2);
+endtask
+
+// UPLINK
+
+// The first beat of a symbol in the cycle after the K-th column of the one
+// filling, and in the cycle the K-th column would have come
+task t_ul_first_after_last_column();
+  tb_cfg c;
+  tb_sym s [6];
+  int x, k;
+  c = ul_cfg(16, 4, 8000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  k = int'(c.k_res());
+  s[0] = sym(enable_q, enable_i);
+  for (int n = 1; n < 6; n++) s[n] = sym_after(s[n-1]);
+  for (int n = 0; n < 6; n += 2) begin
+    wait_cycle(cycle_at(s[n].w_ns) - 4);
+    ul_describe_all(s[n], 4);
+    x = cycle_at(s[n+1].w_ns) + 20;
+    comb_send(s[n], x - k + 1, n == 2 ? k - 1 : k, 1);
+    comb_send(s[n+1], n == 2 ? x : x + 1, -1, 1);
+    wait_cycle(cycle_at(s[n+1].w_ns) - 4);
+    ul_describe_all(s[n+1], 4);
+  end
+  ul_wait_done(s[5]);
+  foreach (s[n])
+  if (ul_frames_of(s[n].label) != (n == 2 ? 0 : 4))
+    bench_error($sformatf("symbol %0d sent %0d frames, expected %0d", s[n].label,
+                          ul_frames_of(s[n].label), n == 2 ? 0 : 4));
+  read_counters();
+  expect_counter(C_UL_INCOMPLETE, 1);
+  expect_counter(C_UL_PACKETS, 20);
+  expect_counter(C_UL_LATE, 0);
+  expect_counter(C_UL_OVERRUN, 0);
+endtask
+
+// A packet that starts in the cycle its context expires, and one cycle
+// before and after. The deadlines are raised by a commit after the
+// contexts were allocated, so the deadline still lets the packet start.
+task t_ul_expiry_at_start();
+  tb_cfg c, c2;
+  tb_sym s, t, targets[$], described[$];
+  int k, x, lambda, late, killed_total, packets;
+  int shift[3] = '{0, -1, 1};  // packet start relative to the expiry cycle
+  bit stop;
+  c = ul_cfg(16, 4, 4800);
+  set_deadlines(c, 10000);
+  c2 = c.copy();
+  set_deadlines(c2, 14000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  k = int'(c.k_res());
+  s = sym(enable_q, enable_i);
+
+  // completion to start, measured on a one-PRB section
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  ul_describe(s, 0, 0, 0, 1);
+  x = cycle_at(s.s_ns) + 400;
+  comb_send(s, x - k + 1, -1, 1);
+  wait_cycle(x + 300);
+  begin
+    bit killed;
+    int start = ul_start_of(s.label, 0, 0, killed);
+    if (start < 0) bench_error("no frame for the measuring symbol");
+    lambda = start - x;
+  end
+  $display("INFO %s packet start %0d cycles after the K-th column", test_name, lambda);
+
+  // descriptors for every symbol while the later deadlines are committed
+  t = sym_after(s);
+  while (cycle_at(t.w_ns) - 4 <= vif.cyc) t = sym_after(t);
+  stop = 0;
+  fork
+    while (!stop) begin
+      wait_cycle(cycle_at(t.w_ns) - 4);
+      ul_describe(t, 0, 0, 0, 1);
+      described.push_back(t);
+      t = sym_after(t);
+    end
+    begin
+      wait_cycles(2000);
+      commit_ok(c2);
+      stop = 1;
+    end
+  join
+
+  // symbols allocated under the first set whose expiry comes under the second
+  foreach (described[n]) begin
+    int e;
+    e = cycle_at(described[n].s_ns + 10000);
+    if (targets.size() < 3 && cycle_at(described[n].w_ns) < commit_busy_seen - 8 &&
+        e > commit_idle_seen + 20 && e - lambda - k > vif.cyc + 20)
+      targets.push_back(described[n]);
+  end
+  if (targets.size() == 0) bench_error("no symbol expires under the second set");
+  foreach (targets[j]) begin
+    x = cycle_at(targets[j].s_ns + 10000) - lambda + shift[j];
+    comb_send(targets[j], x - k + 1, -1, 1);
+  end
+  ul_wait_done(described[$]);
+
+  // A packet that starts in the expiry cycle is killed and its section is
+  // not late. The scheduler may also leave it unstarted, and then it is late.
+  late = described.size();
+  killed_total = 0;
+  packets = 1;
+  foreach (targets[j]) begin
+    bit killed;
+    int e, start;
+    e = cycle_at(targets[j].s_ns + 10000);
+    start = ul_start_of(targets[j].label, 0, 0, killed);
+    $display("INFO %s symbol %0d expires in cycle %0d, its packet was meant for cycle %0d and %s",
+             test_name, targets[j].label, e, e + shift[j],
+             start < 0 ? "did not start" : $sformatf("started in cycle %0d%s", start,
+                                                    killed ? ", killed" : ""));
+    if (start >= 0) begin
+      late--;
+      if (killed) killed_total++;
+      else packets++;
+    end
+    if (shift[j] < 0 && start != e + shift[j])
+      bench_error($sformatf("the packet of symbol %0d started in cycle %0d, meant for %0d",
+                            targets[j].label, start, e + shift[j]));
+    if (start >= 0 && start != e + shift[j])
+      bench_error($sformatf("the packet of symbol %0d started in cycle %0d, not in %0d",
+                            targets[j].label, start, e + shift[j]));
+    if (start == e && !killed)
+      bench_error($sformatf("the packet of symbol %0d started on its expiry and was not killed",
+                            targets[j].label));
+    if (start > e)
+      bench_error($sformatf("symbol %0d sent a packet after its context expired in cycle %0d",
+                            targets[j].label, e));
+  end
+  read_counters();
+  expect_counter(C_UL_LATE, late);
+  expect_counter(C_UL_KILLED, killed_total);
+  expect_counter(C_UL_PACKETS, packets);
+endtask
+
+// Symbol n + 2 starts in the cycle before a packet of pending symbol n
+// would start, so the overrun releases n's slot in that packet's start cycle.
+// A first pass without the overrun gives the start cycles.
+task t_ul_overrun_at_start();
+  tb_cfg c;
+  tb_sym n0, m;
+  int k, x0, x1, hit_start, start, first_beat;
+  bit killed;
+  c = ul_cfg(16, 16, 8000);
+  c.w[W_MTU] = 18 + 48 * 8;
+  c.w[W_PACER_RATE] = 150;
+  set_deadlines(c, 25000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  k = int'(c.k_res());
+  n0 = sym(enable_q, enable_i);
+
+  // measuring pass: n0 completes, n0 + 1 fills right behind it
+  wait_cycle(cycle_at(n0.w_ns) - 4);
+  ul_describe_all(n0, 16);
+  wait_cycle(cycle_at(sym_after(n0).w_ns) - 4);
+  ul_describe_all(sym_after(n0), 16);
+  x0 = cycle_at(n0.s_ns) + 3400;
+  comb_send(n0, x0 - k + 1, -1, 1);
+  comb_send(sym_after(n0), x0 + 1, -1, 1);
+  wait_cycle(x0 + 4000);
+  // packet 6 is the first of stream 3, which keeps its second packet unstarted
+  hit_start = ul_start_of(n0.label, 3, 0, killed);
+  $display("INFO %s first packet of stream 3 started %0d cycles after the K-th column",
+           test_name, hit_start - x0);
+  if (hit_start < 0 || hit_start - x0 < k + 10)
+    bench_error("the measuring pass gives no packet late enough to meet the overrun");
+
+  // the same four symbols later, with n + 2 starting one cycle before that packet
+  m = sym_after(sym_after(sym_after(sym_after(n0))));
+  wait_cycle(cycle_at(m.w_ns) - 4);
+  ul_describe_all(m, 16);
+  wait_cycle(cycle_at(sym_after(m).w_ns) - 4);
+  ul_describe_all(sym_after(m), 16);
+  x1 = cycle_at(m.s_ns) + 3400;
+  first_beat = x1 + (hit_start - x0) - 1;
+  comb_send(m, x1 - k + 1, -1, 1);
+  comb_send(sym_after(m), x1 + 1, -1, 1);
+  wait_cycle(cycle_at(sym_after(sym_after(m)).w_ns) - 4);
+  ul_describe_all(sym_after(sym_after(m)), 16);
+  comb_send(sym_after(sym_after(m)), first_beat, -1, 1);
+  ul_wait_done(sym_after(sym_after(m)));
+
+  start = ul_start_of(m.label, 3, 0, killed);
+  if (start != first_beat + 1)
+    bench_error($sformatf("the packet started in cycle %0d, not in the release cycle %0d", start,
+                          first_beat + 1));
+  if (!killed) bench_error("the packet that started with the overrun was not killed");
+  if (ul_frames_of(m.label, 0) != 6 || ul_frames_of(m.label, 1) != 1)
+    bench_error($sformatf("symbol %0d sent %0d good and %0d killed frames, expected 6 and 1",
+                          m.label, ul_frames_of(m.label, 0), ul_frames_of(m.label, 1)));
+  read_counters();
+  expect_counter(C_UL_OVERRUN, 13);
+  expect_counter(C_UL_KILLED, 1);
+  expect_counter(C_UL_PACKETS, 32 * 4 + 6);
+  expect_counter(C_UL_LATE, 0);
+endtask
+
+// UL descriptors that arrive after a repeated first beat ended their symbol
+task t_ul_descriptor_at_free();
+  tb_cfg c;
+  tb_sym s;
+  int cw, f, k;
+  c = ul_cfg(16, 4, 8000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  k = int'(c.k_res());
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 2; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    wait_tx_idle();
+    cw = cycle_at(s.w_ns) + 1;
+    f  = cw + 120;
+    descriptor_at(3, 0, s, 0, 0, 16, cw);
+    comb_send(s, cw + 20, f - cw - 20, 1);
+    comb_send(s, f, -1, 1);
+    descriptor_at(3, 1, s, 16, 0, 16, f + 1);
+    descriptor_at(3, 2, s, 32, 0, 16, f + 2);
+    descriptor_at(3, 3, s, 48, 0, 16, f + 10);
+    s = sym_after(sym_after(s));
+  end
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  ul_describe_all(s, 4);
+  comb_send(s, cycle_at(s.s_ns) + 8);
+  ul_wait_done(s);
+  read_counters();
+  expect_counter(C_RX_CONFLICT, 2 * 3);
+  expect_counter(C_RX_ACCEPT_C, 2 + 4);
+  expect_counter(C_UL_INCOMPLETE, 2 * 2);
+  expect_counter(C_UL_PACKETS, 4);
+endtask
+
+// A commit that shortens PLAYOUT_ADVANCE and RX_EARLY and lengthens the UL
+// deadlines as far as check 9 allows. Contexts allocated under the new set
+// for symbols of the old slot then expire exactly on the window open four
+// symbols later (early_ns = 0), or early_ns before it.
+task t_ul_changeover_expiry(int unsigned early_ns);
+  tb_cfg a, b;
+  tb_sym s, t, first, victim;
+  tb_sym sent[$];
+  int victim_at, e_cycle, w_cycle, conflicts, incomplete;
+  bit stop;
+  a = ul_cfg(16, 4, 8000);
+  b = a.copy();
+  b.w[W_PLAYOUT_ADVANCE] = 1000;
+  b.w[W_RX_EARLY] = 2500;
+  set_deadlines(b, 4 * 8000 - 2000 - 3000 - early_ns);
+  if (a.check_code() != 0 || b.check_code() != 0)
+    bench_error($sformatf("sets refused by the check, codes %0d and %0d", a.check_code(),
+                          b.check_code()));
+  tready_mode = TREADY_HIGH;
+  bring_up(a);
+  s = sym(enable_q, enable_i);
+
+  // normal traffic up to the start of slot q, then the commit
+  t = s;
+  while (t.q == s.q || t.i != 0) begin
+    changeover_symbol(t, 1);
+    t = sym_after(t);
+  end
+  first = t;
+  stop = 0;
+  traffic_safe = a;
+  fork
+    while (!stop) begin
+      changeover_symbol(t, 0);
+      sent.push_back(t);
+      t = sym_after(t);
+    end
+    begin
+      wait_cycle(cycle_at(first.s_ns));
+      commit_ok(b);
+      stop = 1;
+    end
+  join
+  traffic_safe = null;
+
+  // the first symbol of slot q whose window opens under the new set
+  victim = null;
+  foreach (sent[n]) begin
+    if (victim == null && cycle_at(sent[n].w_ns) > commit_idle_seen + 2) begin
+      if (sent[n].q == first.q && sent[n].i + 4 <= 13) victim = sym(sent[n].q, sent[n].i + 4, a);
+      if (n > 0 && cycle_at(sent[n-1].w_ns) >= commit_busy_seen - 2)
+        bench_error("a window opened while the commit became active");
+      e_cycle = cycle_at(sent[n].s_ns + 4 * 8000 - 5000 - early_ns);
+    end
+  end
+  if (victim == null) begin
+    bench_error("no expiry of the new set meets a window of the old slot");
+  end else begin
+    w_cycle = cycle_at(victim.w_ns);
+    $display("INFO %s context expiry in cycle %0d, window open of symbol %0d in cycle %0d",
+             test_name, e_cycle, victim.label, w_cycle);
+    if (early_ns == 0 ? e_cycle != w_cycle : e_cycle >= w_cycle)
+      bench_error("the expiry did not land where it was meant to");
+  end
+
+  // contexts stay live up to the victim, then every symbol drains
+  while (victim != null && !(t.q == victim.q && t.i == victim.i)) begin
+    changeover_symbol(t, 0);
+    t = sym_after(t);
+  end
+  for (int n = 0; n < 10; n++) begin
+    changeover_symbol(t, 1);
+    sent.push_back(t);
+    t = sym_after(t);
+  end
+  ul_wait_done(sent[$]);
+  wait_played(sent[$]);
+
+  conflicts = (early_ns == 0) ? 1 : 0;
+  incomplete = conflicts;
+  if (victim != null && ul_frames_of(victim.label) != 1 - conflicts)
+    bench_error($sformatf("symbol %0d sent %0d frames, expected %0d", victim.label,
+                          ul_frames_of(victim.label), 1 - conflicts));
+  for (int n = sent.size() - 9; n < sent.size(); n++)
+  if (ul_frames_of(sent[n].label) != 1)
+    bench_error($sformatf("symbol %0d after the changeover sent %0d frames", sent[n].label,
+                          ul_frames_of(sent[n].label)));
+  read_counters();
+  expect_counter(C_RX_CONFLICT, conflicts);
+  expect_counter(C_UL_INCOMPLETE, incomplete);
+  expect_counter(C_ABANDONED, 0);
+endtask
+
+// One symbol of the changeover tests: a DL section on layer 0, a UL
+// descriptor on stream 0, and the combiner's symbol if asked
+task changeover_symbol(inout tb_sym t, input bit with_combiner);
+  tb_cfg cfg;
+  // a commit that resolves while we wait can move the window later
+  for (int pass = 0; pass < 2; pass++) begin
+    cfg = cfg_of_slot(t.q);
+    t = sym(t.q, t.i, cfg);
+    wait_cycle(cycle_at(t.w_ns) - 4);
+  end
+  send_section(0, t, 0, 0, cfg.prbs(), cfg.max_pkt_prbs(), cycle_at(t.w_ns) + 1);
+  ul_describe(t, 0, 0, 0, cfg.prbs());
+  if (with_combiner) comb_send(t, cycle_at(t.s_ns) + 8);
+endtask
+
+task run_concurrent_test(string name);
+  case (name)
+    "top_counter_clear_same_cycle": t_counter_clear_same_cycle();
+    "top_busy_writes": t_busy_writes();
+    "top_step_commit_waiting": t_step_commit_waiting();
+    "top_step_during_clear": t_step_during_clear();
+    "top_section_back_to_back": t_section_back_to_back();
+    "top_ul_first_after_last_column": t_ul_first_after_last_column();
+    "top_ul_expiry_at_start": t_ul_expiry_at_start();
+    "top_ul_overrun_at_start": t_ul_overrun_at_start();
+    "top_ul_descriptor_at_free": t_ul_descriptor_at_free();
+    "top_ul_expiry_window_changeover": t_ul_changeover_expiry(0);
+    "top_ul_expiry_before_window_changeover": t_ul_changeover_expiry(4);
+    default: bench_error($sformatf("unknown test %s", name));
+  endcase
+endtask
