@@ -131,6 +131,13 @@ overruns and expiry. Every frame on the transmit port is checked against it:
   taken as drained once the scheduler has had time to reach them (400
   cycles, one pacer refill and twice the stall cycles since).
 
+Both models hold their counter events in one shared class
+(``tb_count_model`` in ``mfh_top_tb_model_pkg.sv``). An event is kept as the
+span of cycles in which the block may count it, a clearing write keeps the
+events counted in its own cycle, and a read must fall between the events
+that must and may have been counted by then. A DL underrun of cycle ``X`` is
+held at ``X + 1``, the cycle the specification has the counter take it.
+
 Two rules keep the model independent of the design's internal latencies.
 
 - The model runs 16,384 cycles behind the block. A commit under a running
@@ -479,6 +486,181 @@ counterexamples.
        for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
        frames.
      - random UL traffic
+   * - ``top_counter_clear_same_cycle``
+     - Packet tails held past the prefetch make underruns of the prefetch
+       cycle ``X``. Clearing writes to ``DL_UNDERRUN`` land in ``X + 1``,
+       ``X`` and ``X + 2`` after a first underrun left it at 1, and it must
+       then read 1, 1 and 0.
+     - concurrent requests, counters
+   * - ``top_busy_writes``
+     - A COMMIT, then back to back a shadow write, a COMMIT that clears
+       ``ENABLE`` and a STATUS read, and the same writes three times while
+       the checked set waits. Every write gets ``PSLVERR``, the schedule
+       keeps running, and the checked set applies once with nothing of the
+       refused writes.
+     - concurrent requests, registers
+   * - ``top_step_commit_waiting``
+     - A time step 3,000 cycles after a COMMIT, once the check is over and
+       before the earliest slot boundary the set could take. The set must
+       apply at the first slot boundary after the new alignment. Fails,
+       see Known issues in the README.
+     - concurrent requests, time step
+   * - ``top_step_during_clear``
+     - 16 layers of whole-carrier data, then a step in the cycle after a
+       last beat and one in the middle of a play-out, each while the other
+       slots clear. The three symbols after each hold-off write three PRBs
+       of one layer and must play zero everywhere else.
+     - concurrent requests, time step, clear
+   * - ``top_section_back_to_back``
+     - A descriptor and a packet of its entry in consecutive cycles, and
+       packets of one section back to back: in order, overlapping
+       (duplicate by PRB), with a gap (missing), and the lower half behind
+       the upper (duplicate).
+     - concurrent requests, section table
+   * - ``top_ul_first_after_last_column``
+     - The first beat of the next symbol in the cycle after the ``K``-th
+       column, twice, and once in the cycle the ``K``-th column would have
+       come.
+     - concurrent requests, combiner intake
+   * - ``top_ul_expiry_at_start``
+     - A commit raises the UL deadlines after three contexts were
+       allocated, so their packets may still start on their expiry. The
+       combiner completes each symbol so that its packet is eligible one
+       cycle before, in and one cycle after the expiry cycle.
+     - concurrent requests, expiry
+   * - ``top_ul_overrun_at_start``
+     - A first pass measures when the first packet of stream 3 starts after
+       the ``K``-th column. Four symbols later the combiner starts ``n + 2``
+       one cycle before that start, so the overrun releases the slot in the
+       start cycle.
+     - concurrent requests, overrun
+   * - ``top_ul_descriptor_at_free``
+     - A symbol filling inside its window is ended by a repeated first beat,
+       and UL descriptors for it follow 1, 2 and 10 cycles later. All are
+       conflicts. Later traffic drains.
+     - concurrent requests, UL descriptors
+   * - ``top_ul_expiry_window_changeover``,
+       ``top_ul_expiry_before_window_changeover``
+     - A commit shortens ``PLAYOUT_ADVANCE`` and ``RX_EARLY`` and raises the
+       UL deadlines as far as check 9 allows. Contexts allocated under the
+       new set for symbols of the old slot then expire in the cycle of the
+       window open four symbols later, or one cycle before it. Ten later
+       symbols carry DL and UL traffic.
+     - concurrent requests, check 9 at a changeover
+
+Concurrent requests
+-------------------
+
+Every row of the table "Requests that meet on one resource" in
+``interface.rst`` has a directed test that lands both requests in the cycle
+the row names and checks the row's outcome, through the reference model and
+through counts the test expects itself. Tests that were there before were
+read for this and are listed only where they land the row's cycle. Where a
+test aims at an exact cycle through the MAC model, the combiner or the APB
+master, the bench fails the test if the request misses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 30 32
+
+   * - row
+     - test
+     - note
+   * - APB write clears a counter in the cycle it counts
+     - ``top_counter_clear_same_cycle``
+     - ``DL_UNDERRUN``, the one counter whose counting cycle the
+       specification gives
+   * - commit while a check runs, or while a checked set waits
+     - ``top_busy_writes``
+     - the check alone takes about 200 cycles with the schedule stopped,
+       and the set cannot apply before ``S(q, 5)``, so the writes 2,000 to
+       6,000 cycles after the COMMIT meet a waiting set
+   * - shadow write during a commit
+     - ``top_busy_writes``, ``top_shadow_busy``
+     -
+   * - time step while a set waits for its slot boundary
+     - ``top_step_commit_waiting``, ``top_step_pending_commit``
+     - ``top_step_commit_waiting`` steps after the check and fails,
+       ``top_step_pending_commit`` steps during it
+   * - time step during a clear
+     - ``top_step_during_clear``
+     -
+   * - C-plane write and U-plane lookup of one entry in consecutive cycles
+     - ``top_section_back_to_back``, ``top_descriptor_burst``
+     -
+   * - two U-plane packets of one section back to back
+     - ``top_section_back_to_back``
+     -
+   * - window close in the cycle of a frame's first beat
+     - ``top_window_edges``
+     -
+   * - window open in the cycle of a frame's first beat
+     - ``top_window_edges``
+     -
+   * - DL slot leaves RECEIVING 1 to 4 cycles after a frame's first beat
+     - ``top_abandon_near_first_beat``
+     - by steps and stops. A prefetch cannot come there, because check 6
+       puts the window close at least ``beats + 16`` cycles before it
+   * - DL slot leaves RECEIVING 5 or more cycles after a frame's first beat
+     - ``top_abandon_near_first_beat``
+     -
+   * - prefetch or abandon while a packet is arriving or held back
+     - ``top_underrun_tail_late``, ``top_underrun_tail_never``,
+       ``top_step_receive``
+     -
+   * - abandon in the cycle of a symbol's last precoder beat
+     - ``top_stop_during_playout``
+     - by a stop and by a time step
+   * - ENABLE cleared during a play-out
+     - ``top_stop_during_playout``
+     -
+   * - frame during the 256 alignment cycles
+     - ``top_frames_while_aligning``
+     -
+   * - ENABLE cleared and COMMIT set in one write
+     - ``top_ctrl_enable_commit``
+     -
+   * - combiner first beat for a slot whose frame is on the wire
+     - ``top_ul_overrun_killed``
+     -
+   * - context expiry in the cycle its symbol's last packet starts
+     - ``top_ul_expiry_at_start``
+     - not landed, see below
+   * - combiner first beat and the ``K``-th column in one cycle
+     - ``top_ul_first_after_last_column``
+     - not possible, see below
+   * - overrun and the start of a packet of the dropped symbol in one cycle
+     - ``top_ul_overrun_at_start``
+     -
+   * - UL descriptor for a drained symbol, or decided as its context is
+       freed
+     - ``top_ul_no_context``, ``top_ul_descriptor_at_free``
+     - see below
+   * - UL context expiry and a window open in one cycle
+     - ``top_ul_expiry_window_changeover``
+     - ``top_ul_expiry_before_window_changeover`` is the same one cycle
+       apart
+
+Three rows cannot be landed exactly from the ports.
+
+- A combiner first beat and the ``K``-th column cannot share a cycle,
+  because the combiner port carries one beat per cycle and the first beat
+  is itself a column. The test puts the next first beat in the cycle right
+  after the ``K``-th column, where the symbol must complete and the next one
+  fill the other slot, and once in the ``K``-th column's own cycle, where
+  the filling symbol is incomplete.
+- The scheduler did not start a packet in the expiry cycle of its context.
+  The packet made eligible for that cycle stayed unstarted and its section
+  counted in ``UL_LATE``, and the one eligible a cycle earlier started then
+  and was killed without a late count. The specification does not say that
+  an eligible packet must start as soon as it may, so the row's pair of
+  events did not occur. The test checks the outcome the row gives whenever
+  a packet does start in that cycle.
+- The specification does not give the cycle in which a UL descriptor is
+  decided, nor the cycle in which a repeated first beat frees the context
+  of the symbol it ends. The test places the descriptors from one cycle
+  after that first beat on, which is at or after the free whatever those
+  cycles are, and both the model and the test require a conflict.
 
 Uplink results
 --------------
@@ -593,10 +775,8 @@ The UL tests leave out these cases:
   reports a descriptor or a fifth context that depends on it as undecided
 - egress sequence wrap (65,536 frames of one stream)
 
-At the top level we also leave out counter saturation (2^32 events) and a
-clearing write in the cycle of an event, which the register unit tests
-cover; and a commit pending across a time step, which the tests keep away
-from. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
+At the top level we also leave out counter saturation (2^32 events), which
+the register unit tests cover. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
 is not sent, because the specification gives that outcome for DL frames
 only, and the model reports it as undecided.
 

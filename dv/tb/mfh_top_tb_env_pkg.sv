@@ -651,29 +651,14 @@ package mfh_top_tb_env_pkg;
       return c;
     endfunction
 
-    // Offsets with unequal symbol lengths
+    // Offsets with unequal symbol lengths: 5,000 ns for symbols 0 and 7, each
+    // followed by 4,700 and 4,900 ns alternately
     function void unequal_offsets(tb_cfg c);
-      int unsigned len[14] = '{
-          5000,
-          4700,
-          4900,
-          4700,
-          4900,
-          4700,
-          4900,
-          5000,
-          4700,
-          4900,
-          4700,
-          4900,
-          4700,
-          4900
-      };
       longint unsigned t;
       t = 0;
       for (int i = 0; i < 14; i++) begin
         c.w[W_SYM_OFFSET+i] = 32'(t);
-        t += len[i];
+        t += (i % 7 == 0) ? 5000 : (i % 7 % 2 == 1) ? 4700 : 4900;
       end
       c.w[W_SLOT_PERIOD] = 32'(t);
     endfunction

@@ -160,7 +160,18 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   sections must leave margin, because the check sees only the registers.
 - Rule 9's 10 ns margin between an expiry and the window open four symbols
   later holds within one register set. A commit that shortens RX_EARLY or
-  PLAYOUT_ADVANCE can still bring the two into one cycle at the changeover.
+  PLAYOUT_ADVANCE, and lengthens the UL deadlines as rule 9 then allows, can
+  still bring the two into one cycle at the changeover. The symbol of that
+  window then gets no UL context, so its UL descriptors are conflicts and
+  its combiner symbol is discarded (`top_ul_expiry_window_changeover`).
+- `top_step_commit_waiting` fails. A set whose check has passed when a time
+  step comes applies at the first slot of the new alignment, which starts
+  in mid-slot, and not at the first slot boundary after the alignment. A
+  step during the check (`top_step_pending_commit`) gives the boundary.
+- In `top_ul_expiry_at_start` the scheduler did not start a packet in the
+  expiry cycle of its context, so the concurrent-request row for that case
+  was not landed. The test checks the row's outcome only where a start
+  falls in that cycle.
 - The pacer bounds packet starts. A MAC that holds `m_axis_tready_i` low can
   see more than one packet over rate on its own port in a window afterwards,
   and the top-level window check allows for that near stalls.
