@@ -784,7 +784,9 @@ Unit benches
 ------------
 
 The hardest units also have benches of their own. Each is built once and run
-by ``make test``, from random initial state with assertions on. The benches
+by ``make test``, from random initial state with assertions on, and prints
+its PASS and FAIL lines and its total through one shared package
+(``dv/common/mfh_unit_result_pkg.sv``). The benches
 of the UL contexts, the scheduler and the egress were written by the authors
 of those units from the specification, so they are not independent of the
 design in the way the top-level model is.

@@ -2,7 +2,7 @@
 CTB_BUILD   := build/ctb
 CTB_RTL     := rtl/mfh_pkg.sv rtl/mfh_rotator.sv rtl/mfh_ctb_addr.sv rtl/mfh_sram_sp.sv \
                rtl/mfh_ctb_ring.sv rtl/mfh_ctb_rdbuf.sv rtl/mfh_ctb.sv
-CTB_TB      := dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv
+CTB_TB      := $(UNIT_RESULT_PKG) dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv
 CTB_PROPS   := formal/ctb/ctb_addr_props.sv formal/ctb/ctb_dl_noloss.sv dv/ctb/tb_ctb_props.sv
 CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
 CTB_SEED    ?= 1

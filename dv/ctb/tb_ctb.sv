@@ -1,6 +1,7 @@
 module tb_ctb;
 
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
   import ctb_model_pkg::*;
 
   parameter bit WRITE_ROWS = 1'b1;
@@ -97,8 +98,6 @@ module tb_ctb;
   ctb_model              model;
   string                 test_name = "reset";
   int                    test_errors;
-  int                    tests_passed;
-  int                    tests_failed;
   longint                cycle;
   longint                beats_out;
   longint                lanes_checked;
@@ -111,23 +110,20 @@ module tb_ctb;
     if (test_errors <= 8) $display("ERROR [%s] cycle %0d: %s", test_name, cycle, what);
   endfunction
 
+  function automatic access_t access_at(int slot, int layer, int k,
+                                        logic [LANES-1:0] lane_en = '1);
+    return '{slot: slot, layer: layer, k: k, lane_en: lane_en, default: 0};
+  endfunction
+
   function automatic access_t write_access();
     access_t a;
-    a.slot    = int'(wr_slot);
-    a.layer   = int'(wr_layer);
-    a.k       = int'(wr_k);
-    a.lane_en = wr_lane_en;
+    a = access_at(int'(wr_slot), int'(wr_layer), int'(wr_k), wr_lane_en);
     for (int lane = 0; lane < LANES; lane++) a.data[lane] = wr_data[lane*RE_W+:RE_W];
     return a;
   endfunction
 
   function automatic access_t read_access();
-    access_t a;
-    a.slot    = int'(rd_slot);
-    a.layer   = int'(rd_layer);
-    a.k       = int'(rd_k);
-    a.lane_en = '1;
-    return a;
+    return access_at(int'(rd_slot), int'(rd_layer), int'(rd_k));
   endfunction
 
   function automatic void check_outputs();
@@ -195,7 +191,7 @@ module tb_ctb;
     cycle <= cycle + 1;
     if (cycle >= WATCHDOG) begin
       $display("ERROR [%s] watchdog expired after %0d cycles", test_name, cycle);
-      $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
+      print_totals(1);
       $fatal(1, "watchdog");
     end
   end
@@ -246,6 +242,21 @@ module tb_ctb;
     wr_data    = random_beat();
   endfunction
 
+  // One write in the next cycle and none after it
+  task automatic write_one(access_t a);
+    drive_write(a);
+    tick();
+    idle_write();
+  endtask
+
+  // A write and a read in the next cycle, the read left driven
+  task automatic write_and_read(access_t write_access, access_t read_access);
+    drive_write(write_access);
+    drive_read(read_access);
+    tick();
+    idle_write();
+  endtask
+
   function automatic void drive_read(access_t a);
     rd_valid = 1'b1;
     rd_slot  = 2'(a.slot);
@@ -259,13 +270,7 @@ module tb_ctb;
   endtask
 
   task automatic end_test();
-    if (test_errors == 0) begin
-      tests_passed++;
-      $display("PASS %s", test_name);
-    end else begin
-      tests_failed++;
-      $display("FAIL %s (%0d errors)", test_name, test_errors);
-    end
+    test_result(test_name, count_failure(test_errors, "errors"));
   endtask
 
   task automatic do_reset(int cycles);
@@ -341,16 +346,10 @@ module tb_ctb;
     return list;
   endfunction
 
-  function automatic access_q_t write_list(symbol_t sym, int slot);
+  // Rows of every layer, or columns. The DL writes rows and the UL reads them.
+  function automatic access_q_t access_list(symbol_t sym, int slot, bit rows);
     access_q_t list;
-    if (!DL) return column_list(sym, slot);
-    for (int l = 0; l < sym.layers; l++) list = {list, row_list(sym, slot, l)};
-    return list;
-  endfunction
-
-  function automatic access_q_t read_list(symbol_t sym, int slot);
-    access_q_t list;
-    if (DL) return column_list(sym, slot);
+    if (!rows) return column_list(sym, slot);
     for (int l = 0; l < sym.layers; l++) list = {list, row_list(sym, slot, l)};
     return list;
   endfunction
@@ -413,7 +412,7 @@ module tb_ctb;
         #1;
         if (alloc_ok) begin
           prod_slot  = int'(alloc_slot);
-          prod_items = write_list(syms[prod_index], prod_slot);
+          prod_items = access_list(syms[prod_index], prod_slot, DL);
         end else begin
           stat_ring_wait++;
         end
@@ -433,7 +432,7 @@ module tb_ctb;
       if (cons_slot < 0 && cons_ready_q.size() != 0
           && slot_state[cons_ready_q[0]] == DRAIN_STATE) begin
         cons_slot  = cons_ready_q.pop_front();
-        cons_items = read_list(cons_syms.pop_front(), cons_slot);
+        cons_items = access_list(cons_syms.pop_front(), cons_slot, !DL);
       end
       if (cons_slot >= 0) begin
         drive_read(cons_items[0]);
@@ -464,8 +463,8 @@ module tb_ctb;
     // An access in the first cycle after reset: the write finds no owned
     // slot, the read is not accepted before the output buffer is ready.
     idle_controls();
-    drive_write('{slot: 0, layer: 0, k: 0, lane_en: '1, default: 0});
-    drive_read('{slot: 0, layer: 0, k: 0, lane_en: '1, default: 0});
+    drive_write(access_at(0, 0, 0));
+    drive_read(access_at(0, 0, 0));
     rd_data_ready = 1'b1;
     if (rd_ready) error("rd_ready_o high in the first cycle after reset");
     tick();
@@ -557,7 +556,7 @@ module tb_ctb;
     #1;
     if (!alloc_ok) error("no slot for the hold test");
     slot  = int'(alloc_slot);
-    items = write_list(sym, slot);
+    items = access_list(sym, slot, DL);
     foreach (items[i]) begin
       drive_write(items[i]);
       tick();
@@ -571,7 +570,7 @@ module tb_ctb;
     tick();
     idle_controls();
 
-    items = read_list(sym, slot);
+    items = access_list(sym, slot, !DL);
     total = items.size();
     rd_data_ready = 1'b0;
     for (int c = 0; c < 60; c++) begin
@@ -634,22 +633,20 @@ module tb_ctb;
 
     // Write to the receiving slot, then to every other slot
     for (int s = 0; s < SLOTS; s++) begin
-      drive_write('{slot: s, layer: s, k: 16 * s + 3, lane_en: '1, default: 0});
+      drive_write(access_at(s, s, 16 * s + 3));
       tick();
     end
     idle_write();
 
     // Read the slot that is still receiving, and the others
     for (int s = 0; s < SLOTS; s++) begin
-      drive_read('{slot: s, layer: 0, k: 3, lane_en: '1, default: 0});
+      drive_read(access_at(s, 0, 3));
       tick();
     end
     idle_read();
 
     // Write in flight while the slot advances one cycle later
-    drive_write('{slot: slot_a, layer: 1, k: 40, lane_en: '1, default: 0});
-    tick();
-    idle_write();
+    write_one(access_at(slot_a, 1, 40));
     advance      = 1'b1;
     advance_slot = 2'(slot_a);
     tick();
@@ -658,11 +655,8 @@ module tb_ctb;
 
     // Write to the slot now draining, read it, and release it with a read
     // still in flight
-    drive_write('{slot: slot_a, layer: 2, k: 8, lane_en: '1, default: 0});
-    drive_read('{slot: slot_a, layer: 0, k: 40, lane_en: '1, default: 0});
-    tick();
-    idle_write();
-    drive_read('{slot: slot_a, layer: 0, k: 41, lane_en: '1, default: 0});
+    write_and_read(access_at(slot_a, 2, 8), access_at(slot_a, 0, 40));
+    drive_read(access_at(slot_a, 0, 41));
     tick();
     idle_read();
     release_valid = 1'b1;
@@ -671,10 +665,7 @@ module tb_ctb;
     idle_controls();
 
     // Write and read the released slot
-    drive_write('{slot: slot_a, layer: 0, k: 0, lane_en: '1, default: 0});
-    drive_read('{slot: slot_a, layer: 0, k: 0, lane_en: '1, default: 0});
-    tick();
-    idle_write();
+    write_and_read(access_at(slot_a, 0, 0), access_at(slot_a, 0, 0));
     idle_read();
     drain_outputs();
 
@@ -725,7 +716,7 @@ module tb_ctb;
       alloc_symbol = SYM_W'(100 + i);
       #1;
       if (alloc_ok) slots_taken.push_back(int'(alloc_slot));
-      drive_write('{slot: int'(alloc_slot), layer: 3, k: 100, lane_en: '1, default: 0});
+      drive_write(access_at(int'(alloc_slot), 3, 100));
       tick();
       idle_controls();
       idle_write();
@@ -736,9 +727,7 @@ module tb_ctb;
     advance_slot = 2'(slots_taken[0]);
     tick();
     idle_controls();
-    drive_write('{slot: slots_taken[1], layer: 4, k: 100, lane_en: '1, default: 0});
-    tick();
-    idle_write();
+    write_one(access_at(slots_taken[1], 4, 100));
     abandon       = 1'b1;
     alloc         = 1'b1;
     release_valid = 1'b1;
@@ -819,8 +808,8 @@ module tb_ctb;
     idle_read();
     repeat (3) tick();
     rst_n = 1'b1;
-    drive_write('{slot: 0, layer: 0, k: 0, lane_en: '1, default: 0});
-    drive_read('{slot: 0, layer: 0, k: 0, lane_en: '1, default: 0});
+    drive_write(access_at(0, 0, 0));
+    drive_read(access_at(0, 0, 0));
     if (rd_ready) error("rd_ready_o high in the first cycle after reset");
     tick();
     idle_write();
@@ -858,8 +847,8 @@ module tb_ctb;
 
     $display("  checked %0d lanes in %0d beats, %0d unknown lanes skipped", lanes_checked,
              beats_out, model.unknown_lanes);
-    $display("%0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0) $fatal(1, "failures");
+    print_totals();
+    if (failed != 0) $fatal(1, "failures");
     $finish;
   end
 

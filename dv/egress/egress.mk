@@ -3,7 +3,7 @@
 EGRESS_BUILD  := build/egress
 EGRESS_RTL    := rtl/mfh_pkg.sv rtl/mfh_egress.sv
 EGRESS_INC    := rtl/mfh_assert.svh
-EGRESS_TB     := dv/egress/tb_egress.sv
+EGRESS_TB     := $(UNIT_RESULT_PKG) dv/egress/tb_egress.sv
 EGRESS_SEED   ?= 1
 EGRESS_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
 

@@ -3,6 +3,7 @@
 
 module tb_egress;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   parameter int unsigned SEED = 1;
 
@@ -169,9 +170,7 @@ module tb_egress;
   logic [15:0] seq_expect[LAYERS];
   bit prev_stall;
   logic [BEAT_W+KEEP_W+1:0] prev_beat;
-  int passed;
   bit verbose;
-  int failed;
 
   function automatic void fail(input string msg);
     if (errors < MAX_ERRORS) $display("  error at cycle %0d: %s", cycle, msg);
@@ -685,14 +684,17 @@ module tb_egress;
   endtask
 
   task automatic finish(input string name);
-    if (errors == 0) begin
-      $display("PASS %s (%0d frames, %0d killed, %0d discarded reads, %0d on t + 8)", name,
-               test_frames, test_killed, test_discarded, timed_frames);
-      passed++;
-    end else begin
-      $display("FAIL %s %0d errors", name, errors);
-      failed++;
-    end
+    test_result(name, count_failure(errors, "errors"), $sformatf(
+                " (%0d frames, %0d killed, %0d discarded reads, %0d on t + 8)",
+                test_frames,
+                test_killed,
+                test_discarded,
+                timed_frames
+                ));
+  endtask
+
+  task automatic expect_killed(input int count);
+    if (test_killed != count) fail($sformatf("%0d frames killed, expected %0d", test_killed, count));
   endtask
 
   // TESTS
@@ -786,7 +788,7 @@ module tb_egress;
     sched_q.push_back(make_pkt(2, 6, 20, 1));
     sched_q.push_back(make_pkt(1, 6, 20, 3));
     drain("egress_kill_at_start");
-    if (test_killed != 2) fail($sformatf("%0d frames killed, expected 2", test_killed));
+    expect_killed(2);
     if (timed_frames != 4) fail("every frame is due on t + 8");
     finish("egress_kill_at_start");
   endtask
@@ -798,7 +800,7 @@ module tb_egress;
     kill_next_start = 1'b1;
     sched_q.push_back(make_pkt(0, 7, 30, 6));
     drain("egress_kill_on_start_cycle");
-    if (test_killed != 1) fail($sformatf("%0d frames killed, expected 1", test_killed));
+    expect_killed(1);
     finish("egress_kill_on_start_cycle");
   endtask
 
@@ -816,7 +818,7 @@ module tb_egress;
     // Freeing context 1 also catches the last reads of the frame before at
     // the bank stage. The last packet starts after the killed frame's zero
     // beats, when its context is live again.
-    if (test_killed != 3) fail($sformatf("%0d frames killed, expected 3", test_killed));
+    expect_killed(3);
     if (timed_frames != test_frames) fail("every frame is due on t + 8");
     finish("egress_kill_mid_frame");
   endtask
@@ -842,7 +844,7 @@ module tb_egress;
     sched_q.push_back(make_pkt(0, 12, 40, 12));
     sched_q.push_back(make_pkt(1, 13, 40, 2));
     drain("egress_kill_symbol_change");
-    if (test_killed != 2) fail($sformatf("%0d frames killed, expected 2", test_killed));
+    expect_killed(2);
     finish("egress_kill_symbol_change");
   endtask
 
@@ -855,7 +857,7 @@ module tb_egress;
     sched_q.push_back(make_pkt(1, 9, 2, 5));
     drain("egress_discard_after_last_read");
     if (test_discarded != 2) fail($sformatf("%0d reads discarded, expected 2", test_discarded));
-    if (test_killed != 1) fail($sformatf("%0d frames killed, expected 1", test_killed));
+    expect_killed(1);
     finish("egress_discard_after_last_read");
   endtask
 
@@ -892,8 +894,6 @@ module tb_egress;
     verbose = $test$plusargs("verbose");
     rst_n = 1'b0;
     cycle = 0;
-    passed = 0;
-    failed = 0;
     pkt_valid = 1'b0;
     pkt = '0;
     rd_ready = 1'b0;
@@ -917,7 +917,7 @@ module tb_egress;
     test_reset_mid_traffic();
     test_random();
     test_seq_wrap();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 

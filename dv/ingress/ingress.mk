@@ -3,7 +3,7 @@
 INGRESS_BUILD := $(BUILD)/ingress
 INGRESS_SEED  ?= 1
 INGRESS_RTL   := rtl/mfh_pkg.sv rtl/mfh_sram_sp.sv rtl/mfh_sect_table.sv rtl/mfh_ingress.sv
-INGRESS_TB    := dv/ingress/tb_ingress.sv
+INGRESS_TB    := $(UNIT_RESULT_PKG) dv/ingress/tb_ingress.sv
 INGRESS_DEPS  := $(INGRESS_RTL) $(INGRESS_TB) dv/ingress/tests_ingress.svh rtl/mfh_assert.svh \
                  dv/ingress/ingress.mk
 

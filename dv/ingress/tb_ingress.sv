@@ -1,6 +1,7 @@
 // Unit testbench of the ingress and section table against a model of the receive rules.
 module tb_ingress;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned DRAIN_CYCLES = 40;
@@ -221,8 +222,6 @@ module tb_ingress;
   int    frame_count;
   string test_name;
   int    test_errors;
-  int    tests_passed;
-  int    tests_failed;
   int    checks;
   int    exp_underrun;
   int    seen_underrun;
@@ -556,44 +555,13 @@ module tb_ingress;
 
   // OUTPUT CHECKS
   function automatic mfh_rx_outcome_e decode_outcome(mfh_dl_cnt_ev_t ev, output int bits);
+    // one flag per outcome, in the order of mfh_rx_outcome_e
+    logic [8:0] flags;
     mfh_rx_outcome_e o = RX_ACCEPT_U;
-    bits = 0;
-    if (ev.rx_accept_u) begin
-      o = RX_ACCEPT_U;
-      bits++;
-    end
-    if (ev.rx_accept_c) begin
-      o = RX_ACCEPT_C;
-      bits++;
-    end
-    if (ev.rx_malformed) begin
-      o = RX_MALFORMED;
-      bits++;
-    end
-    if (ev.rx_early) begin
-      o = RX_EARLY;
-      bits++;
-    end
-    if (ev.rx_late) begin
-      o = RX_LATE;
-      bits++;
-    end
-    if (ev.rx_duplicate) begin
-      o = RX_DUPLICATE;
-      bits++;
-    end
-    if (ev.rx_out_of_seq) begin
-      o = RX_OUT_OF_SEQ;
-      bits++;
-    end
-    if (ev.rx_unmatched) begin
-      o = RX_UNMATCHED;
-      bits++;
-    end
-    if (ev.rx_conflict) begin
-      o = RX_CONFLICT;
-      bits++;
-    end
+    flags = {ev.rx_conflict, ev.rx_unmatched, ev.rx_out_of_seq, ev.rx_duplicate, ev.rx_late,
+             ev.rx_early, ev.rx_malformed, ev.rx_accept_c, ev.rx_accept_u};
+    bits = $countones(flags);
+    for (int i = 0; i < 9; i++) if (flags[i]) o = mfh_rx_outcome_e'(i);
     return o;
   endfunction
 
@@ -751,7 +719,7 @@ module tb_ingress;
     cyc++;
     if (cyc > int'(WATCHDOG_CYCLES)) begin
       $display("FAIL ingress_watchdog cycle limit reached in %s", test_name);
-      $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
+      print_totals(1);
       $finish;
     end
     // Let tready follow the released reset before it is checked
@@ -1032,13 +1000,7 @@ module tb_ingress;
         test_name, outcome_seen[0], outcome_seen[1], outcome_seen[2], outcome_seen[3],
         outcome_seen[4], outcome_seen[5], outcome_seen[6], outcome_seen[7], outcome_seen[8],
         writes_seen);
-    if (test_errors == 0) begin
-      $display("PASS %s", test_name);
-      tests_passed++;
-    end else begin
-      $display("FAIL %s %0d mismatches", test_name, test_errors);
-      tests_failed++;
-    end
+    test_result(test_name, count_failure(test_errors));
   endtask
 
   `include "tests_ingress.svh"
@@ -1068,8 +1030,8 @@ module tb_ingress;
     bench_on = 1'b1;
     run_tests();
     $display("checks made: %0d", checks);
-    $display("%0d passed, %0d failed", tests_passed, tests_failed);
-    if (tests_failed != 0) $fatal(1, "ingress unit tests failed");
+    print_totals();
+    if (failed != 0) $fatal(1, "ingress unit tests failed");
     $finish;
   end
 

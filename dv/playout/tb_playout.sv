@@ -3,6 +3,7 @@
 
 module tb_playout;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   parameter int unsigned SEED = 1;
 
@@ -150,8 +151,6 @@ module tb_playout;
 
   int                          cycle;
   int                          errors;
-  int                          passed;
-  int                          failed;
   int                          played_count;
   int                          abandoned_count;
   int                          exp_played;
@@ -468,13 +467,7 @@ module tb_playout;
       $display("  %s: %0d symbols, %0d played whole, %0d abandoned at prefetch, %0d steps", name,
                plan.size(), exp_played, exp_abandoned, step_cycles.size());
     end
-    if (errors == 0) begin
-      $display("PASS %s", name);
-      passed++;
-    end else begin
-      $display("FAIL %s %s", name, first_error);
-      failed++;
-    end
+    test_result(name, errors == 0 ? "" : first_error);
   endtask
 
   // A step between a symbol's window open and its prefetch takes its slot
@@ -521,11 +514,19 @@ module tb_playout;
     return entry;
   endfunction
 
+  // A symbol from cycle 10 with a time step in cycle step_at, then the next symbol
+  task automatic run_step_case(input string name, input int symbol, input int prbs,
+                               input int step_at, input int next_prefetch, input int next_lead = 12);
+    reset_bench();
+    plan.push_back(make_symbol(symbol, 10, 12, prbs, 16));
+    step_cycles.push_back(step_at);
+    plan.push_back(make_symbol(symbol + 1, next_prefetch, next_lead, prbs, 16));
+    run_plan(name);
+  endtask
+
   // TESTS
   initial begin
     void'($urandom(SEED));
-    passed       = 0;
-    failed       = 0;
     hold_percent = 30;
 
     // Exact first beat, K beats and lane masking over carrier and layer sizes
@@ -567,32 +568,16 @@ module tb_playout;
     run_plan("playout_guard_mid_symbol");
 
     // Step in the middle of the beats: aborted beat, then a clean symbol
-    reset_bench();
-    plan.push_back(make_symbol(40, 10, 12, 4, 16));
-    step_cycles.push_back(22 + 17);
-    plan.push_back(make_symbol(41, 80, 14, 4, 16));
-    run_plan("playout_abort_mid_symbol");
+    run_step_case("playout_abort_mid_symbol", 40, 4, 22 + 17, 80, 14);
 
     // Step during the fill: nothing sent, in-flight reads dropped
-    reset_bench();
-    plan.push_back(make_symbol(50, 10, 12, 4, 16));
-    step_cycles.push_back(16);
-    plan.push_back(make_symbol(51, 40, 12, 4, 16));
-    run_plan("playout_abort_during_fill");
+    run_step_case("playout_abort_during_fill", 50, 4, 16, 40);
 
     // Step on the cycle of the last beat: aborted, not played
-    reset_bench();
-    plan.push_back(make_symbol(60, 10, 12, 2, 16));
-    step_cycles.push_back(22 + 23);
-    plan.push_back(make_symbol(61, 90, 12, 2, 16));
-    run_plan("playout_abort_on_last_beat");
+    run_step_case("playout_abort_on_last_beat", 60, 2, 22 + 23, 90);
 
     // Step on the play-out instant: the symbol sends nothing
-    reset_bench();
-    plan.push_back(make_symbol(70, 10, 12, 2, 16));
-    step_cycles.push_back(22);
-    plan.push_back(make_symbol(71, 60, 12, 2, 16));
-    run_plan("playout_abort_on_instant");
+    run_step_case("playout_abort_on_instant", 70, 2, 22, 60);
 
     // A symbol without a slot sends nothing and its play-out event is ignored
     reset_bench();
@@ -628,7 +613,7 @@ module tb_playout;
     plan.push_back(make_symbol(91, 1, 12, 2, 16));
     run_plan("playout_reset_mid_symbol");
 
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 
@@ -636,7 +621,7 @@ module tb_playout;
   initial begin
     repeat (40 * WATCHDOG) @(posedge clk);
     $display("FAIL playout_watchdog cycle limit reached");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1);
     $finish;
   end
 

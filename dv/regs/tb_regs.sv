@@ -1,6 +1,7 @@
 // Unit testbench of mfh_regs: APB access, commit, configuration check, interrupts and counters.
 module tb_regs;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned SEED = 1;
@@ -232,8 +233,6 @@ module tb_regs;
   // RESULTS
   int unsigned errors = 0;
   int unsigned test_errors = 0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
 
   task automatic fail_check(input string what);
     if (test_errors < 10) $display("  error at cycle %0d: %s", cycle, what);
@@ -253,13 +252,7 @@ module tb_regs;
   endtask
 
   task automatic end_test(input string name);
-    if (test_errors == 0) begin
-      $display("PASS %s", name);
-      passed++;
-    end else begin
-      $display("FAIL %s %0d mismatches", name, test_errors);
-      failed++;
-    end
+    test_result(name, count_failure(test_errors));
   endtask
 
   `include "check_model.svh"
@@ -269,7 +262,7 @@ module tb_regs;
     process::self().srandom(SEED);
     build_words();
     run_tests();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     if (failed != 0) $fatal(1, "register tests failed");
     $finish;
   end

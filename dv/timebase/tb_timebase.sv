@@ -1,6 +1,7 @@
 // Unit testbench of mfh_timebase against a schedule computed from the interface rules.
 module tb_timebase;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned EVENTS = 5;
@@ -198,8 +199,6 @@ module tb_timebase;
   // CHECKER STATE
   int unsigned       errors = 0;
   int unsigned       test_errors = 0;
-  int unsigned       passed = 0;
-  int unsigned       failed = 0;
   mfh_cfg_t          cfg_set[2];  // sets an event may come from, told apart by layers
   bit                seen[EVENTS];
   bit                new_segment[EVENTS];
@@ -366,7 +365,7 @@ module tb_timebase;
   initial begin
     #(10 * WATCHDOG_CYCLES);
     $display("FAIL timebase_watchdog cycle limit reached");
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    print_totals(1);
     $fatal(1, "watchdog");
   end
 
@@ -392,13 +391,7 @@ module tb_timebase;
   endtask
 
   task automatic end_test(input string name);
-    if (test_errors == 0) begin
-      $display("PASS %s", name);
-      passed++;
-    end else begin
-      $display("FAIL %s %0d mismatches", name, test_errors);
-      failed++;
-    end
+    test_result(name, count_failure(test_errors));
   endtask
 
   // Enable in cycle c: the timebase sees it in c, so T_a is the block time of c
@@ -435,7 +428,7 @@ module tb_timebase;
 
   initial begin
     run_tests();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     if (failed != 0) $fatal(1, "timebase tests failed");
     $finish;
   end

@@ -14,16 +14,17 @@ REGS_VFLAGS     := $(TIMEBASE_VFLAGS) -CFLAGS -O0
 
 .PHONY: test-timebase
 
-$(TIMEBASE_BUILD)/timebase/Vtb_timebase: $(TIMEBASE_RTL) dv/timebase/tb_timebase.sv \
+$(TIMEBASE_BUILD)/timebase/Vtb_timebase: $(TIMEBASE_RTL) $(UNIT_RESULT_PKG) dv/timebase/tb_timebase.sv \
                                          dv/timebase/tests_timebase.svh rtl/mfh_assert.svh \
                                          dv/timebase/timebase.mk
 	+@$(call vl_build,$(@D),tb_timebase,$(TIMEBASE_VFLAGS) -Idv/timebase $(TIMEBASE_RTL) \
-	  dv/timebase/tb_timebase.sv)
+	  $(UNIT_RESULT_PKG) dv/timebase/tb_timebase.sv)
 
-$(TIMEBASE_BUILD)/regs/Vtb_regs: $(REGS_RTL) dv/regs/tb_regs.sv dv/regs/tests_regs.svh \
+$(TIMEBASE_BUILD)/regs/Vtb_regs: $(REGS_RTL) $(UNIT_RESULT_PKG) dv/regs/tb_regs.sv dv/regs/tests_regs.svh \
                                  dv/regs/check_model.svh rtl/mfh_assert.svh \
                                  dv/timebase/timebase.mk
-	+@$(call vl_build,$(@D),tb_regs,$(REGS_VFLAGS) -Idv/regs $(REGS_RTL) dv/regs/tb_regs.sv)
+	+@$(call vl_build,$(@D),tb_regs,$(REGS_VFLAGS) -Idv/regs $(REGS_RTL) $(UNIT_RESULT_PKG) \
+	  dv/regs/tb_regs.sv)
 
 # Both benches run side by side, and each runs when the other fails
 $(TIMEBASE_BUILD)/timebase.log: $(TIMEBASE_BUILD)/timebase/Vtb_timebase FORCE

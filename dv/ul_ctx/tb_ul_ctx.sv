@@ -3,6 +3,7 @@
 
 module tb_ul_ctx;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   parameter int unsigned SEED = 1;
 
@@ -182,8 +183,6 @@ module tb_ul_ctx;
   // BENCH STATE
   int cycle;
   int errors;
-  int passed;
-  int failed;
   string first_error;
   longint unsigned time_ps;  // block time in ps, 3,125 per cycle
   int incomplete_count;
@@ -294,7 +293,7 @@ module tb_ul_ctx;
       count++;
       if (count > WATCHDOG) begin
         $display("FAIL ul_ctx_watchdog no progress after %0d cycles", WATCHDOG);
-        $display("%0d passed, %0d failed", passed, failed + 1);
+        print_totals(1);
         $finish;
       end
     end
@@ -549,13 +548,7 @@ module tb_ul_ctx;
   task automatic end_test(input string name);
     step(4);
     if (expect_rsp.size() != 0) note_error("descriptor responses still expected");
-    if (errors == 0) begin
-      $display("PASS %s", name);
-      passed++;
-    end else begin
-      $display("FAIL %s %s", name, first_error);
-      failed++;
-    end
+    test_result(name, errors == 0 ? "" : first_error);
   endtask
 
   `include "tests_ul_ctx.svh"
@@ -566,8 +559,6 @@ module tb_ul_ctx;
     block_time       = 64'd1_000_000;
     block_time_ahead = 64'd1_000_006;
     cycle            = 0;
-    passed           = 0;
-    failed           = 0;
     check_rsp        = 1'b1;
     stop_watch       = 1'b0;
     void'($urandom(SEED));
@@ -581,7 +572,7 @@ module tb_ul_ctx;
     run_tests();
 
     stop_watch = 1'b1;
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 

@@ -5,7 +5,7 @@ UL_CTX_SEED   ?= 1
 UL_CTX_RTL    := rtl/mfh_pkg.sv rtl/mfh_sram_sp.sv rtl/mfh_rotator.sv rtl/mfh_ctb_addr.sv \
                  rtl/mfh_ctb_ring.sv rtl/mfh_ctb_rdbuf.sv rtl/mfh_ctb.sv rtl/mfh_ul_intake.sv \
                  rtl/mfh_ul_ctx.sv
-UL_CTX_TB     := dv/ul_ctx/tb_ul_ctx.sv
+UL_CTX_TB     := $(UNIT_RESULT_PKG) dv/ul_ctx/tb_ul_ctx.sv
 UL_CTX_DEPS   := $(UL_CTX_RTL) $(UL_CTX_TB) dv/ul_ctx/tests_ul_ctx.svh rtl/mfh_assert.svh \
                  dv/ul_ctx/ul_ctx.mk
 UL_CTX_VFLAGS := --assert --timescale 1ns/1ps -O2 -Wno-fatal --x-assign unique --x-initial unique \

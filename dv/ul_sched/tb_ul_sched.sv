@@ -3,6 +3,7 @@
 
 module tb_ul_sched;
   import mfh_pkg::*;
+  import mfh_unit_result_pkg::*;
 
   parameter int unsigned SEED = 1;
 
@@ -538,20 +539,9 @@ module tb_ul_sched;
   endtask
 
   // RESULTS
-  int passed;
-  int failed;
-
   task automatic finish_test(input string name, input bit extra_ok, input string extra_reason);
-    if (errors != 0) begin
-      $display("FAIL %s %0d model mismatches, first shown above", name, errors);
-      failed++;
-    end else if (!extra_ok) begin
-      $display("FAIL %s %s", name, extra_reason);
-      failed++;
-    end else begin
-      $display("PASS %s", name);
-      passed++;
-    end
+    if (errors != 0) test_result(name, $sformatf("%0d model mismatches, first shown above", errors));
+    else test_result(name, extra_ok ? "" : extra_reason);
     errors = 0;
   endtask
 
@@ -565,8 +555,6 @@ module tb_ul_sched;
     rst_n  = 1'b0;
     cyc    = 0;
     errors = 0;
-    passed = 0;
-    failed = 0;
     reads_left <= 0;
     block_time <= TIME_BASE;
     ready_r    <= 1'b1;
@@ -574,7 +562,7 @@ module tb_ul_sched;
     hold_r     <= 1'b0;
     clear_model();
     run_tests();
-    $display("%0d passed, %0d failed", passed, failed);
+    print_totals();
     $finish;
   end
 

@@ -4,7 +4,7 @@ UL_SCHED_BUILD  := build/ul_sched
 UL_SCHED_RTL    := rtl/mfh_pkg.sv rtl/mfh_ul_sort.sv rtl/mfh_ul_edf.sv rtl/mfh_ul_sched.sv \
                    rtl/mfh_pacer.sv
 UL_SCHED_INC    := rtl/mfh_assert.svh
-UL_SCHED_TB     := dv/ul_sched/tb_ul_sched.sv
+UL_SCHED_TB     := $(UNIT_RESULT_PKG) dv/ul_sched/tb_ul_sched.sv
 UL_SCHED_TESTS  := dv/ul_sched/tests_ul_sched.svh
 UL_SCHED_SEED   ?= 1
 UL_SCHED_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl -Idv/ul_sched -CFLAGS -O2
