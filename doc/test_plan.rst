@@ -552,9 +552,10 @@ Concurrent requests
 -------------------
 
 Every row of the table "Requests that meet on one resource" in
-``interface.rst`` has a directed test that lands both requests in the cycle
-the row names and checks the row's outcome, through the reference model and
-through counts the test expects itself. Tests that were there before were
+``interface.rst`` has a directed test. Where the ports allow it, the test
+lands both requests in the cycle the row names and checks the row's
+outcome, through the reference model and through counts the test expects
+itself. Tests that were there before were
 read for this and are listed only where they land the row's cycle. Where a
 test aims at an exact cycle through the MAC model, the combiner or the APB
 master, the bench fails the test if the request misses it.
