@@ -224,8 +224,31 @@ package mfh_top_tb_cfg_pkg;
       return best;
     endfunction
 
-    // First failing rule of the configuration check, zero when it passes
-    function int check_code();
+    function longint unsigned max_deadline();
+      longint unsigned m = 0;
+      for (int s = 0; s < 16; s++) if (longint'(w[W_UL_DEADLINE+s]) > m) m = longint'(w[W_UL_DEADLINE+s]);
+      return m;
+    endfunction
+
+    // Rule 9 from the last symbols of the active set into this one
+    function bit changeover_fails(tb_cfg active);
+      longint x, d, t, span;
+      x = longint'(rx_early() + pa());
+      if (longint'(active.rx_early() + active.pa()) > x) x = longint'(active.rx_early() + active.pa());
+      d = longint'(max_deadline());
+      if (longint'(active.max_deadline()) > d) d = longint'(active.max_deadline());
+      t = tmin(4);
+      if (active.tmin(4) < t) t = active.tmin(4);
+      for (int i = 10; i <= 13; i++) begin
+        span = longint'(active.period()) - longint'(active.offset(i)) + longint'(offset(i - 10));
+        if (span < t) t = span;
+      end
+      return x + d + 10 >= t;
+    endfunction
+
+    // First failing rule of the configuration check, zero when it passes.
+    // Code 14 needs the active set and applies only while the schedule runs.
+    function int check_code(tb_cfg active = null);
       longint unsigned l, p, k, beats, packets, bytes, max_deadline, min_deadline;
       int unsigned mpp;
       l = layers();
@@ -257,6 +280,7 @@ package mfh_top_tb_cfg_pkg;
       if (8 * longint'(w[W_UL_TX_OPEN]) + 25 * (longint'(UL_START_LAT_CYCLES) + beats - 1) >
           8 * min_deadline)
         return 13;
+      if (active != null && changeover_fails(active)) return 14;
       return 0;
     endfunction
   endclass

@@ -395,17 +395,19 @@ task t_ul_first_after_last_column();
   expect_counter(C_UL_OVERRUN, 0);
 endtask
 
-// A packet that starts in the cycle its context expires, and one cycle
-// before and after. The deadlines are raised by a commit after the
-// contexts were allocated, so the deadline still lets the packet start.
+// A packet placed to start in the cycle its context is freed at expiry, one
+// cycle before and one after. The context is freed in the cycle before E(n)
+// is reached. The deadlines are raised by a commit after the contexts were
+// allocated, so the deadline still lets the packet start.
 task t_ul_expiry_at_start();
   tb_cfg c, c2;
   tb_sym s, t, targets[$], described[$];
   int k, x, lambda, late, killed_total, packets;
-  int shift[3] = '{0, -1, 1};  // packet start relative to the expiry cycle
+  int shift[3] = '{0, -1, 1};  // packet start relative to the free cycle
+  int old_deadline = 12000;
   bit stop;
   c = ul_cfg(16, 4, 4800);
-  set_deadlines(c, 10000);
+  set_deadlines(c, old_deadline);
   c2 = c.copy();
   set_deadlines(c2, 14000);
   tready_mode = TREADY_HIGH;
@@ -448,30 +450,30 @@ task t_ul_expiry_at_start();
   // symbols allocated under the first set whose expiry comes under the second
   foreach (described[n]) begin
     int e;
-    e = cycle_at(described[n].s_ns + 10000);
+    e = cycle_at(described[n].s_ns + old_deadline);
     if (targets.size() < 3 && cycle_at(described[n].w_ns) < commit_busy_seen - 8 &&
         e > commit_idle_seen + 20 && e - lambda - k > vif.cyc + 20)
       targets.push_back(described[n]);
   end
-  if (targets.size() == 0) bench_error("no symbol expires under the second set");
+  if (targets.size() < 3) bench_error("fewer than three symbols expire under the second set");
   foreach (targets[j]) begin
-    x = cycle_at(targets[j].s_ns + 10000) - lambda + shift[j];
+    x = cycle_at(targets[j].s_ns + old_deadline) - 1 - lambda + shift[j];
     comb_send(targets[j], x - k + 1, -1, 1);
   end
   ul_wait_done(described[$]);
 
-  // A packet that starts in the expiry cycle is killed and its section is
-  // not late. The scheduler may also leave it unstarted, and then it is late.
+  // Packets that start up to the free cycle are killed and not late. The one
+  // placed after it cannot start, and its section is late.
   late = described.size();
   killed_total = 0;
   packets = 1;
   foreach (targets[j]) begin
     bit killed;
-    int e, start;
-    e = cycle_at(targets[j].s_ns + 10000);
+    int f, start;
+    f = cycle_at(targets[j].s_ns + old_deadline) - 1;
     start = ul_start_of(targets[j].label, 0, 0, killed);
-    $display("INFO %s symbol %0d expires in cycle %0d, its packet was meant for cycle %0d and %s",
-             test_name, targets[j].label, e, e + shift[j],
+    $display("INFO %s symbol %0d is freed in cycle %0d, its packet was placed for cycle %0d and %s",
+             test_name, targets[j].label, f, f + shift[j],
              start < 0 ? "did not start" : $sformatf("started in cycle %0d%s", start,
                                                     killed ? ", killed" : ""));
     if (start >= 0) begin
@@ -479,18 +481,15 @@ task t_ul_expiry_at_start();
       if (killed) killed_total++;
       else packets++;
     end
-    if (shift[j] < 0 && start != e + shift[j])
-      bench_error($sformatf("the packet of symbol %0d started in cycle %0d, meant for %0d",
-                            targets[j].label, start, e + shift[j]));
-    if (start >= 0 && start != e + shift[j])
-      bench_error($sformatf("the packet of symbol %0d started in cycle %0d, not in %0d",
-                            targets[j].label, start, e + shift[j]));
-    if (start == e && !killed)
-      bench_error($sformatf("the packet of symbol %0d started on its expiry and was not killed",
+    if (shift[j] <= 0 && start != f + shift[j])
+      bench_error($sformatf("the packet of symbol %0d started in cycle %0d, placed for %0d",
+                            targets[j].label, start, f + shift[j]));
+    if (shift[j] <= 0 && !killed)
+      bench_error($sformatf("the packet of symbol %0d started by the free cycle and was not killed",
                             targets[j].label));
-    if (start > e)
-      bench_error($sformatf("symbol %0d sent a packet after its context expired in cycle %0d",
-                            targets[j].label, e));
+    if (shift[j] > 0 && start >= 0)
+      bench_error($sformatf("symbol %0d sent a packet in cycle %0d after its context was freed in %0d",
+                            targets[j].label, start, f));
   end
   read_counters();
   expect_counter(C_UL_LATE, late);
@@ -561,11 +560,14 @@ task t_ul_overrun_at_start();
   expect_counter(C_UL_LATE, 0);
 endtask
 
-// UL descriptors that arrive after a repeated first beat ended their symbol
+// UL descriptors around a repeated first beat in cycle b, which frees the
+// context of the filling symbol in b + 1. A descriptor is decided three
+// cycles after its beat, so the one at b - 3 is stored and every one from
+// b - 2 on is a conflict.
 task t_ul_descriptor_at_free();
   tb_cfg c;
   tb_sym s;
-  int cw, f, k;
+  int cw, b, k;
   c = ul_cfg(16, 4, 8000);
   tready_mode = TREADY_HIGH;
   bring_up(c);
@@ -575,13 +577,18 @@ task t_ul_descriptor_at_free();
     wait_cycle(cycle_at(s.w_ns) - 4);
     wait_tx_idle();
     cw = cycle_at(s.w_ns) + 1;
-    f  = cw + 120;
+    b  = cw + 120;
     descriptor_at(3, 0, s, 0, 0, 16, cw);
-    comb_send(s, cw + 20, f - cw - 20, 1);
-    comb_send(s, f, -1, 1);
-    descriptor_at(3, 1, s, 16, 0, 16, f + 1);
-    descriptor_at(3, 2, s, 32, 0, 16, f + 2);
-    descriptor_at(3, 3, s, 48, 0, 16, f + 10);
+    comb_send(s, cw + 20, b - cw - 20, 1);
+    comb_send(s, b, -1, 1);
+    descriptor_at(3, 0, s, 1, 0, 16, b - 3);
+    descriptor_at(3, 0, s, 2, 0, 16, b - 2);
+    descriptor_at(3, 1, s, 16, 0, 16, b + 1);
+    descriptor_at(3, 2, s, 32, 0, 16, b + 2);
+    descriptor_at(3, 3, s, 48, 0, 16, b + 10);
+    wait_cycle(b + 40);
+    expect_counter(C_RX_CONFLICT, 4 * (n + 1));
+    expect_counter(C_RX_ACCEPT_C, 2 * (n + 1));
     s = sym_after(sym_after(s));
   end
   wait_cycle(cycle_at(s.w_ns) - 4);
@@ -589,30 +596,111 @@ task t_ul_descriptor_at_free();
   comb_send(s, cycle_at(s.s_ns) + 8);
   ul_wait_done(s);
   read_counters();
-  expect_counter(C_RX_CONFLICT, 2 * 3);
-  expect_counter(C_RX_ACCEPT_C, 2 + 4);
+  expect_counter(C_RX_CONFLICT, 2 * 4);
+  expect_counter(C_RX_ACCEPT_C, 2 * 2 + 4);
   expect_counter(C_UL_INCOMPLETE, 2 * 2);
   expect_counter(C_UL_PACKETS, 4);
+  expect_counter(C_UL_LATE, 0);
 endtask
 
-// A commit that shortens PLAYOUT_ADVANCE and RX_EARLY and lengthens the UL
-// deadlines as far as check 9 allows. Contexts allocated under the new set
-// for symbols of the old slot then expire exactly on the window open four
-// symbols later (early_ns = 0), or early_ns before it.
+// Sets that shorten PLAYOUT_ADVANCE and RX_EARLY and lengthen the UL
+// deadlines as far as check 9 allows on their own. Against the active set an
+// expiry would come at or less than 10 ns before the window open four symbols
+// later, so while the schedule runs the check refuses them with code 14 and
+// the traffic goes on under the active set.
+task t_ul_changeover_refused();
+  tb_cfg a, b;
+  tb_sym t;
+  tb_sym sent[$];
+  logic [31:0] slot_before, v;
+  longint unsigned slot;
+  int code;
+  bit stop;
+  int unsigned deadlines[2] = '{27000, 26990};
+  a = ul_cfg(16, 4, 8000);
+  b = a.copy();
+  b.w[W_PLAYOUT_ADVANCE] = 1000;
+  b.w[W_RX_EARLY] = 2500;
+  tready_mode = TREADY_HIGH;
+  bring_up(a);
+  wr(A_IRQ_ENABLE, IRQ_REFUSED);
+  t = sym(enable_q, enable_i);
+  stop = 0;
+  traffic_safe = a;
+  fork
+    while (!stop) begin
+      changeover_symbol(t, 1);
+      sent.push_back(t);
+      t = sym_after(t);
+    end
+    begin
+      wait_cycle(cycle_at(sym(t.q + 1, 0).s_ns));
+      foreach (deadlines[n]) begin
+        set_deadlines(b, deadlines[n]);
+        if (b.check_code() != 0 || b.check_code(a) != 14)
+          bench_error($sformatf("set with deadlines %0d: check codes %0d alone, %0d after the active set",
+                                deadlines[n], b.check_code(), b.check_code(a)));
+        reg_read(A_APPLIED_SLOT, slot_before);
+        commit(b, code, slot);
+        if (code != 14) bench_error($sformatf("commit with deadlines %0d gave code %0d, expected 14",
+                                              deadlines[n], code));
+        wait_cycles(2);
+        if (vif.irq_o !== 1'b1) bench_error("irq_o low with REFUSED pending and enabled");
+        wr(A_IRQ_STATUS, IRQ_REFUSED);
+        wait_cycles(2);
+        if (vif.irq_o !== 1'b0) bench_error("irq_o high after REFUSED was cleared");
+        reg_read(A_APPLIED_SLOT, v);
+        if (v !== slot_before)
+          bench_error($sformatf("APPLIED_SLOT moved from %0d to %0d on a refusal", slot_before, v));
+        for (int w = 0; w < int'(CFG_WORDS); w++) begin
+          if (cfg_word(4 * w) < 0) continue;
+          reg_read(A_ACTIVE + 4 * w, v);
+          if (v !== (a.w[w] & cfg_mask(w)))
+            bench_error($sformatf("active word 0x%03x reads 0x%08x after a refusal, expected 0x%08x",
+                                  4 * w, v, a.w[w] & cfg_mask(w)));
+        end
+        wait_cycles(4000);
+      end
+      stop = 1;
+    end
+  join
+  traffic_safe = null;
+  for (int n = 0; n < 6; n++) begin
+    changeover_symbol(t, 1);
+    sent.push_back(t);
+    t = sym_after(t);
+  end
+  ul_wait_done(sent[$]);
+  wait_played(sent[$]);
+  foreach (sent[n])
+  if (ul_frames_of(sent[n].label) != 1)
+    bench_error($sformatf("symbol %0d sent %0d frames, expected 1", sent[n].label,
+                          ul_frames_of(sent[n].label)));
+  read_counters();
+  expect_counter(C_UL_PACKETS, sent.size());
+  expect_counter(C_RX_CONFLICT, 0);
+  expect_counter(C_UL_INCOMPLETE, 0);
+  expect_counter(C_UL_LATE, 0);
+  expect_counter(C_ABANDONED, 0);
+endtask
+
+// A commit at the margin of check 14. Contexts allocated under the new set
+// for symbols of the old slot expire early_ns before the window open four
+// symbols later, and that window gets the freed context.
 task t_ul_changeover_expiry(int unsigned early_ns);
   tb_cfg a, b;
   tb_sym s, t, first, victim;
   tb_sym sent[$];
-  int victim_at, e_cycle, w_cycle, conflicts, incomplete;
+  int e_cycle, w_cycle;
   bit stop;
   a = ul_cfg(16, 4, 8000);
   b = a.copy();
   b.w[W_PLAYOUT_ADVANCE] = 1000;
   b.w[W_RX_EARLY] = 2500;
   set_deadlines(b, 4 * 8000 - 2000 - 3000 - early_ns);
-  if (a.check_code() != 0 || b.check_code() != 0)
+  if (a.check_code() != 0 || b.check_code(a) != 0)
     bench_error($sformatf("sets refused by the check, codes %0d and %0d", a.check_code(),
-                          b.check_code()));
+                          b.check_code(a)));
   tready_mode = TREADY_HIGH;
   bring_up(a);
   s = sym(enable_q, enable_i);
@@ -656,7 +744,7 @@ task t_ul_changeover_expiry(int unsigned early_ns);
     w_cycle = cycle_at(victim.w_ns);
     $display("INFO %s context expiry in cycle %0d, window open of symbol %0d in cycle %0d",
              test_name, e_cycle, victim.label, w_cycle);
-    if (early_ns == 0 ? e_cycle != w_cycle : e_cycle >= w_cycle)
+    if (e_cycle >= w_cycle - 2)
       bench_error("the expiry did not land where it was meant to");
   end
 
@@ -673,19 +761,90 @@ task t_ul_changeover_expiry(int unsigned early_ns);
   ul_wait_done(sent[$]);
   wait_played(sent[$]);
 
-  conflicts = (early_ns == 0) ? 1 : 0;
-  incomplete = conflicts;
-  if (victim != null && ul_frames_of(victim.label) != 1 - conflicts)
-    bench_error($sformatf("symbol %0d sent %0d frames, expected %0d", victim.label,
-                          ul_frames_of(victim.label), 1 - conflicts));
+  if (victim != null && ul_frames_of(victim.label) != 1)
+    bench_error($sformatf("symbol %0d sent %0d frames, expected 1", victim.label,
+                          ul_frames_of(victim.label)));
   for (int n = sent.size() - 9; n < sent.size(); n++)
   if (ul_frames_of(sent[n].label) != 1)
     bench_error($sformatf("symbol %0d after the changeover sent %0d frames", sent[n].label,
                           ul_frames_of(sent[n].label)));
   read_counters();
-  expect_counter(C_RX_CONFLICT, conflicts);
-  expect_counter(C_UL_INCOMPLETE, incomplete);
+  expect_counter(C_RX_CONFLICT, 0);
+  expect_counter(C_UL_INCOMPLETE, 0);
   expect_counter(C_ABANDONED, 0);
+endtask
+
+// Within one set a context can be freed at expiry in the cycle the window
+// three symbols later opens. At most three contexts are live then, so that
+// window gets a free one. The offsets put the free of symbols 1, 5 and 9 one
+// cycle before, on and one cycle after the window open of symbols 4, 8 and
+// 12. Each expiring symbol is still filling, so its slot is freed with it.
+task t_ul_expiry_at_window_open();
+  tb_cfg c;
+  tb_sym s, n, m, last;
+  int w, f, k;
+  int expiring[3] = '{1, 5, 9};
+  int delta[3] = '{0, -1, 1};  // free cycle minus window-open cycle
+  c = ul_cfg(16, 4, 8000);
+  c.w[W_SYM_OFFSET+8] = 8 * 8000 + 3;
+  c.w[W_SYM_OFFSET+12] = 12 * 8000 - 5;
+  set_deadlines(c, 19001);
+  if (c.check_code() != 0) bench_error($sformatf("set refused with code %0d", c.check_code()));
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  k = int'(c.k_res());
+  s = sym(enable_q, enable_i);
+  while (s.i != 0 || cycle_at(s.w_ns) - 4 <= vif.cyc) s = sym_after(s);
+
+  foreach (expiring[j]) begin
+    n = sym(s.q, expiring[j]);
+    m = sym(s.q, expiring[j] + 3);
+    w = cycle_at(m.w_ns);
+    f = cycle_at(n.s_ns + 19001) - 1;
+    $display("INFO %s symbol %0d is freed in cycle %0d, the window of symbol %0d opens in cycle %0d",
+             test_name, n.label, f, m.label, w);
+    if (f - w != delta[j])
+      bench_error($sformatf("free cycle %0d lies %0d cycles from the window open %0d, meant %0d", f,
+                            f - w, w, delta[j]));
+    wait_cycle(cycle_at(n.w_ns) - 4);
+    ul_describe_all(n, 4);
+    comb_send(n, f - k / 2, -1, 1);
+    wait_cycle(w - 4);
+    ul_describe_all(m, 4);
+    comb_send(m, cycle_at(m.s_ns) + 8);
+  end
+
+  // the contexts and slots keep turning over
+  last = sym(s.q + 1, 0);
+  for (int i = 0; i < 4; i++) begin
+    last = sym(s.q + 1, i);
+    wait_cycle(cycle_at(last.w_ns) - 4);
+    ul_describe_all(last, 4);
+    comb_send(last, cycle_at(last.s_ns) + 8);
+  end
+  ul_wait_done(last);
+
+  foreach (expiring[j]) begin
+    n = sym(s.q, expiring[j]);
+    m = sym(s.q, expiring[j] + 3);
+    if (ul_frames_of(n.label) != 0 || ul_frames_of(n.label, 1) != 0)
+      bench_error($sformatf("expired symbol %0d sent frames", n.label));
+    if (ul_frames_of(m.label) != 4)
+      bench_error($sformatf("symbol %0d, whose window opened with the free, sent %0d frames, expected 4",
+                            m.label, ul_frames_of(m.label)));
+  end
+  for (int i = 0; i < 4; i++)
+  if (ul_frames_of(sym(s.q + 1, i).label) != 4)
+    bench_error($sformatf("symbol %0d of the next slot sent %0d frames, expected 4",
+                          sym(s.q + 1, i).label, ul_frames_of(sym(s.q + 1, i).label)));
+  read_counters();
+  expect_counter(C_RX_ACCEPT_C, 3 * 8 + 4 * 4);
+  expect_counter(C_RX_CONFLICT, 0);
+  expect_counter(C_UL_LATE, 3 * 4);
+  expect_counter(C_UL_INCOMPLETE, 3);
+  expect_counter(C_UL_OVERRUN, 0);
+  expect_counter(C_UL_KILLED, 0);
+  expect_counter(C_UL_PACKETS, 3 * 4 + 4 * 4);
 endtask
 
 // One symbol of the changeover tests: a DL section on layer 0, a UL
@@ -714,8 +873,9 @@ task run_concurrent_test(string name);
     "top_ul_expiry_at_start": t_ul_expiry_at_start();
     "top_ul_overrun_at_start": t_ul_overrun_at_start();
     "top_ul_descriptor_at_free": t_ul_descriptor_at_free();
-    "top_ul_expiry_window_changeover": t_ul_changeover_expiry(0);
-    "top_ul_expiry_before_window_changeover": t_ul_changeover_expiry(4);
+    "top_ul_expiry_window_changeover": t_ul_changeover_refused();
+    "top_ul_expiry_before_window_changeover": t_ul_changeover_expiry(11);
+    "top_ul_expiry_at_window_open": t_ul_expiry_at_window_open();
     default: bench_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -393,8 +393,9 @@ package mfh_top_tb_env_pkg;
       end
       if (irq[0] == irq[1]) bench_error($sformatf("commit ended with IRQ_STATUS 0x%0x", irq));
       if (code != 0) model.hit($sformatf("check_code_%0d", code));
-      if (code != cfg.check_code())
-        bench_error($sformatf("commit: check code %0d, expected %0d", code, cfg.check_code()));
+      if (code != cfg.check_code(running_now ? cfg_active : null))
+        bench_error($sformatf("commit: check code %0d, expected %0d", code,
+                              cfg.check_code(running_now ? cfg_active : null)));
       if (irq[0]) begin
         tb_cfg applied_cfg;
         applied_cfg = shadow.copy();
@@ -699,6 +700,7 @@ package mfh_top_tb_env_pkg;
       for (int l = 1; l <= 16; l++) cover_names.push_back($sformatf("playout_layers_%0d", l));
       for (int r = 0; r < 16; r++) cover_names.push_back($sformatf("write_rotation_%0d", r));
       for (int k = 1; k <= 11; k++) cover_names.push_back($sformatf("check_code_%0d", k));
+      cover_names.push_back("check_code_14");
       foreach (ul_cover[n]) cover_names.push_back(ul_cover[n]);
     endfunction
 
@@ -717,12 +719,16 @@ package mfh_top_tb_env_pkg;
         "ul_release_under_frame_step",
         "ul_late_at_deadline",
         "ul_late_at_expiry",
+        "ul_late_at_abandon",
+        "ul_expiry_at_window_open",
         "ul_packet_split",
         "ul_packet_ending_in_prb_274",
         "ul_frame_at_small_mtu",
         "ul_newer_symbol_first",
         "ul_descriptor_conflict",
         "ul_descriptor_without_context",
+        "ul_descriptor_at_free",
+        "ul_descriptor_before_free",
         "ul_comb_beat_after_reset",
         "ul_tready_stall",
         "ul_pacer_checked",

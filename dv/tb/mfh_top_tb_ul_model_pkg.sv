@@ -61,6 +61,7 @@ package mfh_top_tb_ul_model_pkg;
     int c_alloc;
     ul_ctx_state_e state;
     int c_release;
+    int c_free;  // last cycle the context is live
     string release_why;
     int slot;
     int c_complete;
@@ -87,6 +88,7 @@ package mfh_top_tb_ul_model_pkg;
       c_alloc = c;
       state = CTX_WAITING;
       c_release = NEVER;
+      c_free = NEVER;
       c_complete = NEVER;
       c_tx_open = NEVER;
       late_since = NEVER;
@@ -128,6 +130,13 @@ package mfh_top_tb_ul_model_pkg;
     logic [BEAT_W-1:0] own[$];
   endclass
 
+  // UL C-plane frame that passed checks 1 to 4, decided three cycles after its beat
+  class ul_decision;
+    int t;
+    mfh_hdr_t hdr;
+    cnt_ev_t ev;
+  endclass
+
   // Sections counted when their context was freed. A stalled port may still
   // hold frames of them that started before, so the count waits until the
   // port has had time to show those frames.
@@ -152,6 +161,7 @@ package mfh_top_tb_ul_model_pkg;
     ul_ctx ctxs[$];
     tb_sym allocated[$];
     ul_unsettled unsettled[$];
+    ul_decision decisions[$];
 
     // combiner intake
     ul_ctx fill;
@@ -208,6 +218,7 @@ package mfh_top_tb_ul_model_pkg;
     endfunction
 
     function void flush();
+      decide_descriptors(NEVER);
       settle(NEVER);
       check_reads_before(NEVER);
     endfunction
@@ -219,6 +230,7 @@ package mfh_top_tb_ul_model_pkg;
       ctxs.delete();
       allocated.delete();
       unsettled.delete();
+      decisions.delete();
       fill = null;
       last_filled = null;
       discarding = 1;
@@ -331,6 +343,11 @@ package mfh_top_tb_ul_model_pkg;
       x.state = CTX_FREED;
       x.c_release = c;
       x.release_why = why;
+      // free cycle by cause, seen here in the cycle E(n) is reached, in the
+      // step or abandon cycle, or in the cycle of the ending first beat
+      if (why == "expiry" || why == "step" || why == "disable") x.c_free = c - 1;
+      else if (why == "drained") x.c_free = c;
+      else x.c_free = c + 1;
       foreach (slot_owner[s]) if (slot_owner[s] == x) slot_owner[s] = null;
       if (fill == x) begin
         fill = null;
@@ -345,8 +362,14 @@ package mfh_top_tb_ul_model_pkg;
         hit($sformatf("ul_release_under_frame_%s", why));
     endfunction
 
+    // Sections not yet started count late, one context per cycle
     function void free_all(int c, string why);
-      foreach (ctxs[n]) if (ctxs[n].live()) free_ctx(ctxs[n], c, why);
+      foreach (ctxs[n]) begin
+        if (!ctxs[n].live()) continue;
+        if (ctxs[n].has_pending()) hit("ul_late_at_abandon");
+        count_pending(ctxs[n], c, C_UL_LATE, c - 2, c + UL_SLACK + int'(UL_CONTEXTS), 1);
+        free_ctx(ctxs[n], c, why);
+      end
       discarding  = 1;
       last_filled = null;
     endfunction
@@ -403,6 +426,19 @@ package mfh_top_tb_ul_model_pkg;
       unsettled = kept;
     endfunction
 
+    // Last cycle a packet of x may start. An expiry that falls due with
+    // other frees can come up to four cycles late.
+    function int last_start(ul_ctx x);
+      if (x.c_free == NEVER) return NEVER;
+      if (x.release_why == "drained") return x.c_free + 1;
+      if (x.release_why == "expiry")
+        foreach (ctxs[n])
+        if (ctxs[n] != x && ctxs[n].c_release != NEVER && ctxs[n].c_release >= x.c_release - 5 &&
+            ctxs[n].c_release <= x.c_release + 5)
+          return x.c_free + 4;
+      return x.c_free;
+    endfunction
+
     function bit is_unsettled(ul_ctx x, int e);
       foreach (unsettled[n]) if (unsettled[n].ctx == x && unsettled[n].entry == e) return 1;
       return 0;
@@ -446,52 +482,85 @@ package mfh_top_tb_ul_model_pkg;
 
     // INGRESS
     // The downlink model decides checks 1 to 4. A UL descriptor that passes
-    // them is stored or refused here, and the outcome counted again if needed.
+    // them waits here until its decision cycle has been modelled.
     function void ul_descriptor(int c, cyc_rec_t r);
-      mfh_hdr_t h;
-      ul_ctx x;
-      int e;
+      ul_decision d;
       if (!(r.ax_valid && r.ax_last)) return;
-      h = dl.fr_hdr;
-      if (h.msg != MSG_UL_CPLANE) return;
+      if (dl.fr_hdr.msg != MSG_UL_CPLANE) return;
       if (dl.fr_outcome == RX_CONFLICT) hit("ul_descriptor_conflict");
       if (dl.fr_outcome != RX_ACCEPT_C) return;
-      x = find_live(int'(h.symbol));
-      e = 4 * int'(h.stream) + int'(h.section[1:0]);
-      if (x != null && x.sec[e] == SEC_NONE) begin
-        if (x.state == CTX_PENDING && x.late_since != NEVER)
-          undecided(c, "UL descriptor for a symbol that may have drained");
-        x.sec[e] = SEC_PENDING;
-        x.section[e] = int'(h.section);
-        x.start[e] = int'(h.start_prb);
-        x.count[e] = int'(h.prb_count);
-        x.next[e] = int'(h.start_prb);
-        x.c_stored[e] = c;
-        x.late_since = NEVER;
-        if (trace)
-          $display(
-              "UL TRACE cycle %0d descriptor symbol %0d stream %0d section %0d PRBs %0d+%0d",
-              c,
-              h.symbol,
-              h.stream,
-              h.section,
-              h.start_prb,
-              h.prb_count
-          );
-        if (x.state == CTX_PENDING) hit("ul_descriptor_while_pending");
-        return;
-      end
-      begin
-        cnt_ev_t ev;
-        ev = dl.cnt[C_RX_ACCEPT_C].pop_back();
-        dl.cnt[C_RX_CONFLICT].push_back(ev);
+      d = new();
+      d.t = c;
+      d.hdr = dl.fr_hdr;
+      d.ev = dl.cnt[C_RX_ACCEPT_C].pop_back();
+      decisions.push_back(d);
+    endfunction
+
+    // Decides in cycle t + 3 against the contexts live in that cycle. The
+    // model has then seen every free up to t + 3, which it records up to one
+    // cycle late, so this runs in cycle t + 5 before the cycle's own events.
+    function void decide_descriptors(int c);
+      while (decisions.size() > 0 && decisions[0].t + 5 <= c) begin
+        ul_decision d = decisions.pop_front();
+        mfh_hdr_t h = d.hdr;
+        ul_ctx x;
+        int e, at;
+        at = d.t + 3;
+        x = null;
+        for (int n = ctxs.size() - 1; n >= 0 && x == null; n--)
+        if (ctxs[n].label == int'(h.symbol) && ctxs[n].c_alloc <= at &&
+            (ctxs[n].live() || ctxs[n].c_free > at))
+          x = ctxs[n];
+        e = 4 * int'(h.stream) + int'(h.section[1:0]);
+        if (x != null && x.sec[e] == SEC_NONE) begin
+          if (x.state == CTX_PENDING && x.late_since != NEVER)
+            undecided(c, "UL descriptor for a symbol that may have drained");
+          if (x.release_why == "drained")
+            undecided(c, "UL descriptor decided while its symbol drains");
+          x.sec[e] = SEC_PENDING;
+          x.section[e] = int'(h.section);
+          x.start[e] = int'(h.start_prb);
+          x.count[e] = int'(h.prb_count);
+          x.next[e] = int'(h.start_prb);
+          x.c_stored[e] = at;
+          x.late_since = NEVER;
+          dl.cnt[C_RX_ACCEPT_C].push_back(d.ev);
+          if (trace)
+            $display(
+                "UL TRACE cycle %0d descriptor symbol %0d stream %0d section %0d PRBs %0d+%0d",
+                at,
+                h.symbol,
+                h.stream,
+                h.section,
+                h.start_prb,
+                h.prb_count
+            );
+          if (x.state == CTX_PENDING) hit("ul_descriptor_while_pending");
+          // stored in the last cycles of a context the model has already freed
+          if (!x.live()) begin
+            hit("ul_descriptor_before_free");
+            if (x.release_why == "overrun") begin
+              count_pending(x, x.c_release, C_UL_OVERRUN, x.c_release, x.c_release + UL_SLACK, 1);
+            end else begin
+              x.sec[e] = SEC_CUT;
+            end
+          end
+          continue;
+        end
+        dl.cnt[C_RX_CONFLICT].push_back(d.ev);
         dl.stat_frames[int'(RX_ACCEPT_C)]--;
         dl.stat_frames[int'(RX_CONFLICT)]++;
         dl.cover_hits["outcome_RX_ACCEPT_C"]--;
         hit("outcome_RX_CONFLICT");
+        stat_conflicts++;
+        if (x != null) begin
+          hit("ul_descriptor_conflict");
+        end else begin
+          ul_ctx gone = null;
+          foreach (ctxs[n]) if (ctxs[n].label == int'(h.symbol) && ctxs[n].c_free == at) gone = ctxs[n];
+          hit(gone != null ? "ul_descriptor_at_free" : "ul_descriptor_without_context");
+        end
       end
-      stat_conflicts++;
-      hit(x == null ? "ul_descriptor_without_context" : "ul_descriptor_conflict");
     endfunction
 
     // TIME
@@ -507,6 +576,7 @@ package mfh_top_tb_ul_model_pkg;
           x.c_tx_open = c;
         if (now_ns >= x.e_ns) begin
           if (x.has_pending()) hit("ul_late_at_expiry");
+          foreach (allocated[a]) if (allocated[a].c_open == c - 1) hit("ul_expiry_at_window_open");
           count_pending(x, c, C_UL_LATE, c - 2, c + UL_SLACK, 1);
           free_ctx(x, c, "expiry");
           continue;
@@ -770,7 +840,7 @@ package mfh_top_tb_ul_model_pkg;
               ));
         return;
       end
-      if (x.sec[e] != SEC_PENDING && !(is_unsettled(x, e) && f.t_lo <= x.c_release + 1)) begin
+      if (x.sec[e] != SEC_PENDING && !(is_unsettled(x, e) && f.t_lo <= last_start(x))) begin
         error(o, $sformatf(
               "UL frame stream %0d section %0d of symbol %0d after the section ended (%s, context freed in cycle %0d, frame started in cycles %0d to %0d)",
               h.stream,
@@ -837,7 +907,7 @@ package mfh_top_tb_ul_model_pkg;
                   f.t_lo
               )
               ));
-      if (x.c_release != NEVER && x.c_release < f.t_lo - 1)
+      if (x.c_free != NEVER && f.t_lo > last_start(x))
         error(o, $sformatf(
               "UL frame of symbol %0d started after its context was freed (%s) in cycle %0d",
               h.symbol,
@@ -1020,6 +1090,7 @@ package mfh_top_tb_ul_model_pkg;
         return;
       end
       bench_events(c);
+      decide_descriptors(c);
       step = (c - int'(TIME_LATENCY) >= dl.reset_release) && dl.step_cycle(c);
       if (was_running && step) free_all(c, "step");
       else if (was_running && !dl.running) free_all(c, "disable");

@@ -624,7 +624,8 @@ task t_ul_step_midframe();
   expect_counter(C_UL_KILLED, 1);
   expect_counter(C_UL_INCOMPLETE, 1);
   expect_counter(C_UL_PACKETS, 4);
-  expect_counter(C_UL_LATE, 0);
+  // every section of both symbols but the one on the wire
+  expect_counter(C_UL_LATE, 2 * 4 - 1);
   expect_counter(C_TIME_STEPS, 1);
 endtask
 
