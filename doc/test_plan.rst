@@ -81,6 +81,10 @@ stopping the schedule and for a slot that leaves RECEIVING under traffic.
 - A frame whose slot leaves 1 to 4 cycles after its first beat keeps the
   outcome of checks 1 to 4, and if it reaches the section table it becomes
   unmatched (U-plane) or a conflict (DL C-plane) and writes nothing.
+- A commit must give the first failing rule of the committed set as its
+  ``CHECK_CODE``. When the schedule runs as the check ends, which the bench
+  takes to be the case whenever ``ENABLE`` is 1 after the commit's own
+  write, rule 14 is checked last against the active set.
 
 The uplink model (``mfh_top_tb_ul_model_pkg.sv``) runs in step with the
 downlink model and takes the symbol schedule, block time and active set from
@@ -88,7 +92,20 @@ it. It gives each symbol that gets a DL slot one of four UL contexts, stores
 or refuses each UL descriptor that passes checks 1 to 4 (and recounts the
 outcome the downlink model gave), and follows the combiner port column by
 column: the slot ring, completion, short, long and context-less symbols,
-overruns and expiry. Every frame on the transmit port is checked against it:
+overruns and expiry.
+
+A context is freed in the cycle the specification gives for its cause. At
+expiry that is the cycle before ``E(n)`` is reached, or up to four cycles
+later when another context is freed within five cycles of it. A time step
+frees it in the cycle before the step cycle, a cleared ``CTRL.ENABLE`` in the
+cycle before the abandon cycle, and a first beat in cycle ``b`` that ends its
+symbol in ``b + 1``. The specification gives no exact cycle for a drain, and
+the model takes the cycle the last beat of the symbol is taken. A UL
+descriptor whose beat comes in cycle ``t`` is decided in ``t + 3`` against the
+contexts live in that cycle, so the model holds it until it has seen every
+free up to ``t + 3``.
+
+Every frame on the transmit port is checked against the model:
 
 - the header (addresses and EtherType of the active set, type 0x04, stream,
   symbol, section, start PRB and count of the section's next packet at the
@@ -97,7 +114,7 @@ overruns and expiry. Every frame on the transmit port is checked against it:
   ``tuser``,
 - the start rules: a packet starts after its symbol completed and no earlier
   than ``S(n) + UL_TX_OPEN``, can finish by its deadline, and does not start
-  after its context was freed. The start cycle is the first offer minus 8,
+  after the cycle its context is freed. The start cycle is the first offer minus 8,
   as the specification gives it with ``m_axis_tready_i`` high. A stalled
   port holds frames that have already started, so a start ``t`` earlier than
   that is allowed when the port stalled in some cycle between ``t`` and the
@@ -110,7 +127,8 @@ overruns and expiry. Every frame on the transmit port is checked against it:
   frame's own class that it skipped must have been too late to finish. Order
   is not checked in the 16 cycles after a set with another deadline table
   became active,
-- sections counted at a free: when an overrun or an expiry frees a context,
+- sections counted at a free: when an overrun, an expiry, a time step or a
+  cleared ``CTRL.ENABLE`` frees a context,
   frames of its sections that started before may still be held by a stalled
   port. The model accepts them when their start can lie before the free, and
   counts a section only if it still has a packet that never started, once
@@ -461,7 +479,8 @@ counterexamples.
      - layer count under traffic
    * - ``top_ul_step_midframe``
      - A time step while a frame waits on the stalled port and the next
-       symbol fills, then traffic after the hold-off.
+       symbol fills, then traffic after the hold-off. The seven sections of
+       both symbols that have no packet started count in ``UL_LATE``.
      - time step, B3
    * - ``top_ul_reset_both``
      - Reset with DL packets arriving, UL frames leaving and the combiner in
@@ -502,8 +521,8 @@ counterexamples.
    * - ``top_step_commit_waiting``
      - A time step 3,000 cycles after a COMMIT, once the check is over and
        before the earliest slot boundary the set could take. The set must
-       apply at the first slot boundary after the new alignment. Fails,
-       see Known issues in the README.
+       apply to the first slot that starts at or after ``T_a``, and not to
+       the slot in progress at the step.
      - concurrent requests, time step
    * - ``top_step_during_clear``
      - 16 layers of whole-carrier data, then a step in the cycle after a
@@ -524,9 +543,13 @@ counterexamples.
      - concurrent requests, combiner intake
    * - ``top_ul_expiry_at_start``
      - A commit raises the UL deadlines after three contexts were
-       allocated, so their packets may still start on their expiry. The
-       combiner completes each symbol so that its packet is eligible one
-       cycle before, in and one cycle after the expiry cycle.
+       allocated, so their packets may still start when the context expires.
+       From the measured delay between the ``K``-th column and a packet
+       start, the combiner completes each symbol so that its packet starts
+       in the free cycle ``f`` (the cycle before ``E(n)`` is reached), in
+       ``f - 1`` and in ``f + 1``. The first two must start there and be
+       killed without a late count, the third must not start and counts in
+       ``UL_LATE``.
      - concurrent requests, expiry
    * - ``top_ul_overrun_at_start``
      - A first pass measures when the first packet of stream 3 starts after
@@ -535,18 +558,41 @@ counterexamples.
        start cycle.
      - concurrent requests, overrun
    * - ``top_ul_descriptor_at_free``
-     - A symbol filling inside its window is ended by a repeated first beat,
-       and UL descriptors for it follow 1, 2 and 10 cycles later. All are
-       conflicts. Later traffic drains.
+     - A symbol filling inside its window is ended by a repeated first beat
+       in cycle ``b``, which frees its context in ``b + 1``. UL descriptors
+       for it come at ``b - 3`` (decided in ``b``, stored), ``b - 2``
+       (decided in the free cycle, a conflict), and ``b + 1``, ``b + 2`` and
+       ``b + 10`` (conflicts). Twice, then later traffic drains.
      - concurrent requests, UL descriptors
-   * - ``top_ul_expiry_window_changeover``,
-       ``top_ul_expiry_before_window_changeover``
-     - A commit shortens ``PLAYOUT_ADVANCE`` and ``RX_EARLY`` and raises the
-       UL deadlines as far as check 9 allows. Contexts allocated under the
-       new set for symbols of the old slot then expire in the cycle of the
-       window open four symbols later, or one cycle before it. Ten later
-       symbols carry DL and UL traffic.
-     - concurrent requests, check 9 at a changeover
+   * - ``top_ul_expiry_window_changeover``
+     - With DL and UL traffic in every symbol, two commits shorten
+       ``PLAYOUT_ADVANCE`` and ``RX_EARLY`` and raise the UL deadlines to
+       27,000 and 26,990 ns, which check 9 passes on its own. Against the
+       active set an expiry would come 0 or 10 ns before a window open four
+       symbols later, so both are refused with code 14. The test checks
+       ``irq_o`` with REFUSED enabled, that ``APPLIED_SLOT`` and every active
+       register keep their values, and that every symbol, including six
+       after the refusals, sends its frame with no conflict, late section,
+       incomplete symbol or abandon.
+     - concurrent requests, check 14
+   * - ``top_ul_expiry_before_window_changeover``
+     - The same commit with deadlines of 26,989 ns, 1 ns inside check 14,
+       is accepted. Contexts allocated under the new set for symbols of the
+       old slot expire 11 ns before the window open four symbols later, and
+       that symbol gets the freed context. Ten later symbols carry DL and UL
+       traffic.
+     - concurrent requests, check 14 margin
+   * - ``top_ul_expiry_at_window_open``
+     - Within one set with deadlines of 19,001 ns, each context is freed at
+       expiry near the window open of the symbol three later. Offsets of
+       8,003 and 7,995 ns after symbols 8 and 12 put the free of symbols 1,
+       5 and 9 in the window-open cycle, one cycle before it and one cycle
+       after it. Each expiring symbol is still filling, so its slot is freed
+       with it. The symbol whose window opens must get a context and send
+       all its frames, the expiring one counts four late sections and one
+       incomplete symbol, and four symbols of the next slot show that every
+       context and slot is still in use exactly once.
+     - concurrent requests, expiry
 
 Concurrent requests
 -------------------
@@ -581,8 +627,8 @@ master, the bench fails the test if the request misses it.
      -
    * - time step while a set waits for its slot boundary
      - ``top_step_commit_waiting``, ``top_step_pending_commit``
-     - ``top_step_commit_waiting`` steps after the check and fails,
-       ``top_step_pending_commit`` steps during it
+     - ``top_step_commit_waiting`` steps after the check,
+       ``top_step_pending_commit`` during it
    * - time step during a clear
      - ``top_step_during_clear``
      -
@@ -626,7 +672,7 @@ master, the bench fails the test if the request misses it.
      -
    * - context expiry in the cycle its symbol's last packet starts
      - ``top_ul_expiry_at_start``
-     - not landed, see below
+     - the free cycle, the cycle before ``E(n)`` is reached
    * - combiner first beat and the ``K``-th column in one cycle
      - ``top_ul_first_after_last_column``
      - not possible, see below
@@ -636,13 +682,16 @@ master, the bench fails the test if the request misses it.
    * - UL descriptor for a drained symbol, or decided as its context is
        freed
      - ``top_ul_no_context``, ``top_ul_descriptor_at_free``
-     - see below
+     - the free after a repeated first beat. An expiry cannot be landed,
+       because a descriptor after the window close is late
    * - UL context expiry and a window open in one cycle
-     - ``top_ul_expiry_window_changeover``
-     - ``top_ul_expiry_before_window_changeover`` is the same one cycle
-       apart
+     - ``top_ul_expiry_at_window_open``
+     - within one set, where at most three contexts are live and the
+       window gets another. Across a changeover checks 9 and 14 refuse it
+       (``top_ul_expiry_window_changeover``,
+       ``top_ul_expiry_before_window_changeover``)
 
-Three rows cannot be landed exactly from the ports.
+One row cannot be landed exactly from the ports.
 
 - A combiner first beat and the ``K``-th column cannot share a cycle,
   because the combiner port carries one beat per cycle and the first beat
@@ -650,18 +699,6 @@ Three rows cannot be landed exactly from the ports.
   after the ``K``-th column, where the symbol must complete and the next one
   fill the other slot, and once in the ``K``-th column's own cycle, where
   the filling symbol is incomplete.
-- The scheduler did not start a packet in the expiry cycle of its context.
-  The packet made eligible for that cycle stayed unstarted and its section
-  counted in ``UL_LATE``, and the one eligible a cycle earlier started then
-  and was killed without a late count. The specification does not say that
-  an eligible packet must start as soon as it may, so the row's pair of
-  events did not occur. The test checks the outcome the row gives whenever
-  a packet does start in that cycle.
-- The specification does not give the cycle in which a UL descriptor is
-  decided, nor the cycle in which a repeated first beat frees the context
-  of the symbol it ends. The test places the descriptors from one cycle
-  after that first beat on, which is at or after the free whatever those
-  cycles are, and both the model and the test require a conflict.
 
 Uplink results
 --------------
@@ -726,6 +763,8 @@ points that no test hit.
        ``top_period_change``
    * - ``check_code_1`` to ``check_code_11``
      - ``top_shadow_busy``, ``top_back_to_back``
+   * - ``check_code_14``
+     - ``top_ul_expiry_window_changeover``
    * - ``pslverr_unmapped``, ``pslverr_read_only``,
        ``pslverr_shadow_while_busy``, ``pslverr_commit_while_busy``
      - ``top_reset_values``, ``top_shadow_busy``
@@ -745,8 +784,11 @@ points that no test hit.
        ``ul_release_under_frame_expiry``, ``ul_release_under_frame_step``
      - ``top_ul_overrun_killed``, ``top_ul_release_under_stalled_frame``,
        ``top_ul_step_midframe``
-   * - ``ul_late_at_deadline``, ``ul_late_at_expiry``
-     - ``top_ul_deadline_late``, ``top_ul_expiry``
+   * - ``ul_late_at_deadline``, ``ul_late_at_expiry``,
+       ``ul_late_at_abandon``
+     - ``top_ul_deadline_late``, ``top_ul_expiry``, ``top_ul_step_midframe``
+   * - ``ul_expiry_at_window_open``
+     - ``top_ul_expiry_at_window_open``
    * - ``ul_packet_split``, ``ul_packet_ending_in_prb_274``,
        ``ul_frame_at_small_mtu``
      - ``top_ul_split_*``, ``top_ul_prb274_midrow``, ``top_ul_pacer_mtu1500``
@@ -755,6 +797,8 @@ points that no test hit.
    * - ``ul_descriptor_conflict``, ``ul_descriptor_without_context``,
        ``ul_descriptor_while_pending``
      - ``top_ul_no_context``
+   * - ``ul_descriptor_at_free``, ``ul_descriptor_before_free``
+     - ``top_ul_descriptor_at_free``
    * - ``ul_pacer_checked``, a start checked against the model's bucket
      - the UL tests with ``m_axis_tready_i`` high
    * - ``ul_comb_beat_after_reset``, ``ul_tready_stall``

@@ -171,10 +171,6 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   holds `m_axis_tready_i` low, the frames held back leave back to back, and a
   window can carry up to one largest frame plus 512 bytes more. A MAC that
   stalls its transmit side must buffer that burst.
-- In `top_ul_expiry_at_start` the scheduler did not start a packet in the
-  expiry cycle of its context, so the concurrent-request row for that case
-  was not landed. The test checks the row's outcome only where a start
-  falls in that cycle.
 - Under MAC backpressure the top-level model can only bound a UL packet's
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
