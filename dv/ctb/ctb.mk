@@ -2,8 +2,10 @@
 CTB_BUILD   := build/ctb
 CTB_RTL     := rtl/mfh_pkg.sv rtl/mfh_rotator.sv rtl/mfh_ctb_addr.sv rtl/mfh_sram_sp.sv \
                rtl/mfh_ctb_ring.sv rtl/mfh_ctb_rdbuf.sv rtl/mfh_ctb.sv
-CTB_TB      := dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv
-CTB_PROPS   := formal/ctb/ctb_addr_props.sv formal/ctb/ctb_dl_noloss.sv dv/ctb/tb_ctb_props.sv
+CTB_TRACK   := dv/ctb/ctb_track_checker.sv dv/ctb/ctb_track_monitor.sv
+CTB_TB      := dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv $(CTB_TRACK) dv/ctb/ctb_track_bind.sv
+CTB_PROPS   := formal/ctb/ctb_addr_props.sv dv/ctb/ctb_track_checker.sv formal/ctb/ctb_dl_noloss.sv \
+               dv/ctb/tb_ctb_props.sv
 CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
 CTB_SEED    ?= 1
 CTB_BENCHES := dl ul props
@@ -35,9 +37,10 @@ TEST_TARGETS += test-ctb
 COVERAGE_LOGS += $(addprefix $(CTB_BUILD)/,$(addsuffix .log,$(CTB_BENCHES)))
 
 # Address proofs are combinational, so one step covers every placement. The
-# DL element proof is bounded, its depth is set in ctb_dl_noloss.sby. Each task
-# runs on its own, so make -j runs them side by side.
-CTB_PROOFS := $(addprefix addr_,$(CTB_FORMAL_ADDR)) noloss_bmc
+# DL element proof is unbounded (k-induction), and its cover run shows a slot
+# reused after its clear. Each task runs on its own, so make -j runs them side
+# by side.
+CTB_PROOFS := $(addprefix addr_,$(CTB_FORMAL_ADDR)) noloss_prove noloss_cover
 
 $(CTB_BUILD)/formal/%.result: FORCE
 	@mkdir -p $(@D)

@@ -12,6 +12,7 @@ module tb_ctb_props;
   localparam int S_MAX_K = 8;
   localparam int S_KS_W = 5;
   localparam int S_LAYER_W = 2;
+  localparam int S_RE_W = 2;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -49,11 +50,12 @@ module tb_ctb_props;
   logic        [S_LAYER_W-1:0] wr_layer;
   logic signed [   S_KS_W-1:0] wr_k;
   logic        [  S_LANES-1:0] wr_lane_en;
-  logic        [  S_LANES-1:0] wr_data;
+  logic        [S_LANES*S_RE_W-1:0] wr_data;
   logic                        rd_valid;
   logic        [          1:0] rd_slot;
   logic signed [   S_KS_W-1:0] rd_k;
   logic                        rd_data_ready;
+  logic        [          1:0] track_slot;
   logic        [S_LAYER_W-1:0] track_layer;
   logic        [   S_KS_W-1:0] track_k;
 
@@ -61,7 +63,7 @@ module tb_ctb_props;
       .LANES_P(S_LANES),
       .MAX_K_P(S_MAX_K),
       .KS_W_P (S_KS_W),
-      .RE_W_P (1)
+      .RE_W_P (S_RE_W)
   ) u_noloss (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -81,18 +83,19 @@ module tb_ctb_props;
       .rd_slot_i      (rd_slot),
       .rd_k_i         (rd_k),
       .rd_data_ready_i(rd_data_ready),
+      .track_slot_i   (track_slot),
       .track_layer_i  (track_layer),
       .track_k_i      (track_k)
   );
 
-  // Beats that carried the tracked element, so the check is known to bite
-  longint marked_beats;
+  // Reads of the tracked element with a written value, so the check is known to bite
+  longint tracked_reads;
   longint beats;
 
   always @(posedge clk) begin
-    if (rst_n && u_noloss.pop) begin
+    if (rst_n && u_noloss.u_check.pop) begin
       beats++;
-      if (u_noloss.head.data != '0) marked_beats++;
+      if (u_noloss.u_check.head_owned && u_noloss.u_check.head.written) tracked_reads++;
     end
   end
 
@@ -103,6 +106,7 @@ module tb_ctb_props;
   initial begin
     void'($urandom(SEED));
     rst_n       = 1'b0;
+    track_slot  = '0;
     track_layer = '0;
     track_k     = '0;
 
@@ -127,6 +131,7 @@ module tb_ctb_props;
     for (int c = 0; c < NOLOSS_CYCLES; c++) begin
       if (c % RESET_PERIOD == 0) begin
         rst_n       = 1'b0;
+        track_slot  = 2'($urandom % 3);
         track_layer = S_LAYER_W'($urandom);
         track_k     = S_KS_W'($urandom % S_MAX_K);
       end else begin
@@ -144,18 +149,16 @@ module tb_ctb_props;
       wr_layer = S_LAYER_W'($urandom);
       wr_k = S_KS_W'(random_range(-4, S_MAX_K + 3));
       wr_lane_en = S_LANES'($urandom);
-      for (int lane = 0; lane < S_LANES; lane++) begin
-        wr_data[lane] = (wr_layer == track_layer) && (int'(wr_k) + lane == int'(track_k));
-      end
+      wr_data = (S_LANES * S_RE_W)'($urandom);
       rd_valid      = ($urandom % 100) < 80;
       rd_slot       = 2'($urandom % 3);
       rd_k          = S_KS_W'(random_range(-2, S_MAX_K + 1));
       rd_data_ready = ($urandom % 100) < 70;
       @(negedge clk);
     end
-    $display("  element tracking: %0d beats checked, %0d carried the tracked element", beats,
-             marked_beats);
-    if (marked_beats == 0) begin
+    $display("  element tracking: %0d beats checked, %0d read the tracked element after a write",
+             beats, tracked_reads);
+    if (tracked_reads == 0) begin
       $display("ERROR tracked element never read back");
       errors++;
     end

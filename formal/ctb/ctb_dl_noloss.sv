@@ -1,12 +1,13 @@
 module ctb_dl_noloss #(
-    parameter  int unsigned LANES_P   = 4,                 // lanes, banks and layers
-    parameter  int unsigned MAX_K_P   = 8,
-    parameter  int unsigned KS_W_P    = 5,
-    parameter  int unsigned RE_W_P    = 1,
-    localparam int unsigned SLOTS     = 3,
-    localparam int unsigned LAYER_W_P = $clog2(LANES_P),
-    localparam int unsigned DATA_W_P  = LANES_P * RE_W_P,
-    localparam int unsigned EXP_DEPTH = 8
+    parameter  int unsigned LANES_P     = 4,                              // lanes, banks and layers
+    parameter  int unsigned MAX_K_P     = 8,
+    parameter  int unsigned KS_W_P      = 5,
+    parameter  int unsigned RE_W_P      = 2,
+    localparam int unsigned SLOTS       = 3,
+    localparam int unsigned LAYER_W_P   = $clog2(LANES_P),
+    localparam int unsigned DATA_W_P    = LANES_P * RE_W_P,
+    localparam int unsigned ROW_WORDS_P = (MAX_K_P + LANES_P - 1) / LANES_P,
+    localparam int unsigned AW_P        = $clog2(LANES_P * ROW_WORDS_P)
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -27,6 +28,7 @@ module ctb_dl_noloss #(
     input logic signed [   KS_W_P-1:0] rd_k_i,
     input logic                        rd_data_ready_i,
     // The tracked element, held constant between resets
+    input logic        [          1:0] track_slot_i,
     input logic        [LAYER_W_P-1:0] track_layer_i,
     input logic        [   KS_W_P-1:0] track_k_i
 );
@@ -92,198 +94,231 @@ module ctb_dl_noloss #(
   logic unused_outputs;
   assign unused_outputs = ^{alloc_ok, alloc_slot, slot_symbol, abandoned, ready};
 
-  // ACCESSES AT THEIR BANK-ENABLE CYCLE
-  // Both pipelines reach the banks two cycles after the request.
-  logic wr1_valid_q, wr2_valid_q;
-  logic [1:0] wr1_slot_q, wr2_slot_q;
-  logic [LAYER_W_P-1:0] wr1_layer_q, wr2_layer_q;
-  logic signed [KS_W_P-1:0] wr1_k_q, wr2_k_q;
-  logic [LANES_P-1:0] wr1_lane_en_q, wr2_lane_en_q;
-  logic rd1_valid_q, rd2_valid_q;
-  logic [1:0] rd1_slot_q, rd2_slot_q;
-  logic signed [KS_W_P-1:0] rd1_k_q, rd2_k_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr1_valid_q <= 1'b0;
-      wr2_valid_q <= 1'b0;
-      rd1_valid_q <= 1'b0;
-      rd2_valid_q <= 1'b0;
-    end else begin
-      wr1_valid_q <= wr_valid_i;
-      wr2_valid_q <= wr1_valid_q;
-      rd1_valid_q <= rd_valid_i && rd_ready;
-      rd2_valid_q <= rd1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    wr1_slot_q    <= wr_slot_i;
-    wr1_layer_q   <= wr_layer_i;
-    wr1_k_q       <= wr_k_i;
-    wr1_lane_en_q <= wr_lane_en_i;
-    wr2_slot_q    <= wr1_slot_q;
-    wr2_layer_q   <= wr1_layer_q;
-    wr2_k_q       <= wr1_k_q;
-    wr2_lane_en_q <= wr1_lane_en_q;
-    rd1_slot_q    <= rd_slot_i;
-    rd1_k_q       <= rd_k_i;
-    rd2_slot_q    <= rd1_slot_q;
-    rd2_k_q       <= rd1_k_q;
-  end
-
   // TRACKED ELEMENT
-  // The buffer never looks at data, so one marked element is enough: every
-  // write carries ones in the lane of element (track_layer_i, track_k_i) and
-  // zeros elsewhere. A read must then show ones exactly where that element
-  // was last written, so an element that is lost or lands twice is seen.
-  logic [LANES_P-1:0] write_marks;  // lanes of the request that hold the element
-  logic [LANES_P-1:0] landed_marks;
-
-  function automatic logic [LANES_P-1:0] row_marks(logic [LAYER_W_P-1:0] layer,
-                                                   logic signed [KS_W_P-1:0] k_start);
-    logic [LANES_P-1:0] marks;
-    for (int lane = 0; lane < LANES_P; lane++) begin
-      logic signed [KS_W_P:0] k;
-      k = (KS_W_P + 1)'(k_start) + $signed((KS_W_P + 1)'(lane));
-      marks[lane] = (layer == track_layer_i) && (k == $signed({1'b0, track_k_i}));
-    end
-    return marks;
-  endfunction
-
-  assign write_marks  = row_marks(wr_layer_i, wr_k_i);
-  assign landed_marks = row_marks(wr2_layer_q, wr2_k_q) & wr2_lane_en_q;
-
-  // One shadow bit per slot: cleared with the slot, set when the element lands
-  logic [SLOTS-1:0] shadow_q;
-  logic             write_lands;
-
-  assign write_lands = wr2_valid_q && (wr2_slot_q < 2'(SLOTS))
-                       && (slot_state[wr2_slot_q] == SLOT_RECEIVING);
-
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_state[slot] == SLOT_CLEAR) begin
-        shadow_q[slot] <= 1'b0;
-      end else if (write_lands && (wr2_slot_q == 2'(slot)) && (landed_marks != '0)) begin
-        shadow_q[slot] <= 1'b1;
-      end
-    end
-  end
-
-  // EXPECTED READ BEATS
-  // Every accepted read leaves exactly one beat, in order. A read of a slot
-  // that is not playing comes out as zero with the discard flag.
-  typedef struct packed {
-    logic [DATA_W_P-1:0] data;
-    logic                discard;
-  } expect_t;
-
-  expect_t                         expect_q       [EXP_DEPTH];
-  logic    [  $clog2(EXP_DEPTH):0] expect_count_q;
-  logic    [$clog2(EXP_DEPTH)-1:0] expect_head_q;
-  logic    [$clog2(EXP_DEPTH)-1:0] expect_tail_q;
-  expect_t                         expect_new;
-  logic                            read_granted;
-  logic                            pop;
-
-  assign read_granted       = (rd2_slot_q < 2'(SLOTS)) && (slot_state[rd2_slot_q] == SLOT_PLAYING);
-  assign expect_new.discard = !read_granted;
-  always_comb begin
-    expect_new.data = '0;
-    for (int lane = 0; lane < LANES_P; lane++) begin
-      if (read_granted && shadow_q[rd2_slot_q] && (lane == int'(track_layer_i))
-          && ((KS_W_P + 1)'(rd2_k_q) == $signed(
-              {1'b0, track_k_i}
-          ))) begin
-        expect_new.data[lane*RE_W_P+:RE_W_P] = '1;
-      end
-    end
-  end
-  assign pop = rd_data_valid && rd_data_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_count_q <= '0;
-      expect_head_q  <= '0;
-      expect_tail_q  <= '0;
-    end else begin
-      if (rd2_valid_q) begin
-        expect_tail_q <= expect_tail_q + 1'b1;
-      end
-      if (pop) begin
-        expect_head_q <= expect_head_q + 1'b1;
-      end
-      expect_count_q <= expect_count_q + ($clog2(
-          EXP_DEPTH
-      ) + 1)'(rd2_valid_q) - ($clog2(
-          EXP_DEPTH
-      ) + 1)'(pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd2_valid_q) begin
-      expect_q[expect_tail_q] <= expect_new;
-    end
-  end
-
-  // PROPERTIES
-  expect_t head;
-  logic    data_follows;  // write data follows the marking rule (assumed)
-  logic    beat_expected;  // no beat comes out without a request behind it
-  logic    beat_correct;  // every lane and the discard flag match
-  logic    discard_correct;  // wr_discard_o marks exactly the writes that did not land
-  logic    none_lost;  // outstanding beats never exceed the buffer's credits
-
-  always_comb begin
-    data_follows = 1'b1;
-    for (int lane = 0; lane < LANES_P; lane++) begin
-      if (wr_data_i[lane*RE_W_P+:RE_W_P] != {RE_W_P{write_marks[lane]}}) data_follows = 1'b0;
-    end
-  end
-
-  assign head            = expect_q[expect_head_q];
-  assign beat_expected   = !pop || (expect_count_q != '0);
-  assign beat_correct    = !pop || ((rd_discard == head.discard) && (rd_data == head.data));
-  assign discard_correct = wr_discard == (wr2_valid_q && !write_lands);
-  assign none_lost       = expect_count_q <= 6;
+  ctb_track_checker #(
+      .SLOTS     (SLOTS),
+      .WRITE_ROWS(1'b1),
+      .LANES_P   (LANES_P),
+      .RE_W_P    (RE_W_P),
+      .KS_W_P    (KS_W_P)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_state_i   (slot_state),
+      .wr_valid_i     (wr_valid_i),
+      .wr_slot_i      (wr_slot_i),
+      .wr_layer_i     (wr_layer_i),
+      .wr_k_i         (wr_k_i),
+      .wr_lane_en_i   (wr_lane_en_i),
+      .wr_data_i      (wr_data_i),
+      .wr_discard_i   (wr_discard),
+      .rd_valid_i     (rd_valid_i),
+      .rd_ready_i     (rd_ready),
+      .rd_slot_i      (rd_slot_i),
+      .rd_layer_i     ('0),
+      .rd_k_i         (rd_k_i),
+      .rd_data_i      (rd_data),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_ready_i(rd_data_ready_i),
+      .rd_discard_i   (rd_discard),
+      .track_slot_i   (track_slot_i),
+      .track_layer_i  (track_layer_i),
+      .track_k_i      (track_k_i)
+  );
 
 `ifdef FORMAL
+  // ENVIRONMENT
+  // Reset starts the trace and may come back at any cycle. Every other
+  // input is free.
   logic                 started_q = 1'b0;
+  logic [          1:0] track_slot_q;
   logic [LAYER_W_P-1:0] track_layer_q;
   logic [   KS_W_P-1:0] track_k_q;
 
   always_ff @(posedge clk_i) begin
     started_q     <= 1'b1;
+    track_slot_q  <= track_slot_i;
     track_layer_q <= track_layer_i;
     track_k_q     <= track_k_i;
   end
 
   always_comb begin
-    assume (rst_ni == started_q);
+    if (!started_q) assume (!rst_ni);
+    assume (track_slot_i < 2'(SLOTS));
     assume (track_k_i < KS_W_P'(MAX_K_P));
-    assume (data_follows);
     if (started_q) begin
+      assume (track_slot_i == track_slot_q);
       assume (track_layer_i == track_layer_q);
       assume (track_k_i == track_k_q);
     end
   end
 
+`endif
+
+  // TRACKED WORD
+  // Bank (k + l) mod LANES, word l x W + floor(k / LANES) of the tracked slot
+  localparam int unsigned SHIFT_W = $clog2(LANES_P);
+  localparam int unsigned RD_BUF_DEPTH = 6;
+
+  logic [SHIFT_W-1:0] track_bank;
+  logic [   AW_P-1:0] track_addr;
+  logic [ RE_W_P-1:0] bank_word    [SLOTS][LANES_P];
+  logic [ RE_W_P-1:0] track_word;
+
+  assign track_bank = SHIFT_W'(track_k_i) + SHIFT_W'(track_layer_i);
+  assign track_addr = AW_P'(32'(track_layer_i) * ROW_WORDS_P + 32'(track_k_i >> SHIFT_W));
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_word
+    for (genvar bank = 0; bank < LANES_P; bank++) begin : g_bank_word
+      assign bank_word[slot][bank] = u_ctb.g_slot[slot].g_bank[bank].u_bank.mem[track_addr];
+    end
+  end
+
+  assign track_word = bank_word[track_slot_i][track_bank];
+
+  // INDUCTION INVARIANTS
+  mfh_slot_state_e track_state;
+  logic            ring_legal;  // DL states only, pointer in range, clear counts idle
+  logic            shadow_in_bank;  // the tracked word holds the shadow, or zero
+  logic            pipes_match;  // checker stages line up with the buffer's
+  logic            buffer_counts;  // output buffer pointers, fill and credits agree
+  logic            buffer_matches;  // every held beat is the one the checker expects
+
+  assign track_state = slot_state[track_slot_i];
+
+  always_comb begin
+    ring_legal = u_ctb.u_ring.pointer_q < 2'(SLOTS);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!(slot_state[slot] inside {SLOT_FREE, SLOT_CLEAR, SLOT_RECEIVING, SLOT_PLAYING})) begin
+        ring_legal = 1'b0;
+      end
+      if (slot_state[slot] != SLOT_CLEAR && u_ctb.u_ring.clear_count_q[slot] != '0) begin
+        ring_legal = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    shadow_in_bank = 1'b1;
+    case (track_state)
+      SLOT_FREE: shadow_in_bank = !u_check.written_q && (track_word == '0);
+      SLOT_CLEAR:
+      shadow_in_bank = (u_ctb.u_ring.clear_count_q[track_slot_i] <= track_addr) ||
+          (track_word == '0);
+      SLOT_RECEIVING, SLOT_PLAYING:
+      shadow_in_bank = track_word == (u_check.written_q ? u_check.value_q : '0);
+      default: shadow_in_bank = 1'b0;
+    endcase
+  end
+
+  logic [2:0] in_flight;
+
+  assign in_flight = 3'(u_ctb.rd1_valid_q) + 3'(u_ctb.rd2_valid_q) + 3'(u_ctb.rd3_valid_q)
+                   + 3'(u_ctb.rd4_valid_q);
+
+  always_comb begin
+    pipes_match = (u_ctb.wr1_valid_q == u_check.wr1_valid_q)
+        && (u_ctb.wr2_valid_q == u_check.wr2_valid_q)
+        && (u_ctb.rd1_valid_q == u_check.rd1_valid_q)
+        && (u_ctb.rd2_valid_q == u_check.rd2_valid_q)
+        && (u_check.push_age_q == {u_ctb.rd4_valid_q, u_ctb.rd3_valid_q})
+        && (u_check.due_q == 4'(u_ctb.u_rdbuf.fill_q))
+        && (u_check.count_q == 4'(u_ctb.u_rdbuf.fill_q) + 4'(u_ctb.rd3_valid_q)
+                               + 4'(u_ctb.rd4_valid_q))
+        && (u_check.tail_q == u_check.head_q + 3'(u_check.count_q));
+    if (u_ctb.wr1_valid_q && u_ctb.wr1_slot_q != u_check.wr1_slot_q) pipes_match = 1'b0;
+    if (u_ctb.wr2_valid_q && u_ctb.wr2_slot_q != u_check.wr2_slot_q) pipes_match = 1'b0;
+    if (u_ctb.rd1_valid_q && (u_ctb.rd1_slot_q != u_check.rd1_slot_q
+                              || u_ctb.rd1_k_q != u_check.rd1_k_q)) begin
+      pipes_match = 1'b0;
+    end
+    if (u_ctb.rd2_valid_q && u_ctb.rd2_slot_q != u_check.rd2_slot_q) pipes_match = 1'b0;
+  end
+
+  assign buffer_counts = (u_ctb.u_rdbuf.fill_q <= 3'(RD_BUF_DEPTH))
+      && (32'(u_ctb.u_rdbuf.credits_q) == 32'(u_ctb.u_rdbuf.fill_q) + 32'(in_flight))
+      && (!u_ctb.u_rdbuf.credit_q || u_ctb.u_rdbuf.credits_q < 3'(RD_BUF_DEPTH))
+      && (u_ctb.u_rdbuf.read_ptr_q < 3'(RD_BUF_DEPTH))
+      && (u_ctb.u_rdbuf.write_ptr_q == 3'((32'(u_ctb.u_rdbuf.read_ptr_q)
+                                           + 32'(u_ctb.u_rdbuf.fill_q)) % RD_BUF_DEPTH));
+
+  // Same layout as the checker's own entry
+  typedef struct packed {
+    logic                 discard;
+    logic                 tracked;
+    logic                 written;
+    logic [RE_W_P-1:0]    value;
+    logic [LAYER_W_P-1:0] lane;
+  } expect_t;
+
+  always_comb begin
+    buffer_matches = 1'b1;
+    for (int place = 0; place < RD_BUF_DEPTH; place++) begin
+      int                              age;
+      logic               [DATA_W_P:0] beat;
+      expect_t                         entry;
+      age   = (place + RD_BUF_DEPTH - int'(u_ctb.u_rdbuf.read_ptr_q)) % RD_BUF_DEPTH;
+      beat  = u_ctb.u_rdbuf.mem_q[place];
+      entry = u_check.expect_q[3'(32'(u_check.head_q) + age)];
+      if (age < int'(u_ctb.u_rdbuf.fill_q)) begin
+        if (beat[DATA_W_P] != entry.discard) buffer_matches = 1'b0;
+        if (entry.discard && beat[DATA_W_P-1:0] != '0) buffer_matches = 1'b0;
+        if (entry.tracked && !entry.discard
+            && beat[entry.lane*RE_W_P+:RE_W_P] != (entry.written ? entry.value : '0)) begin
+          buffer_matches = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      assert (beat_expected);
-      assert (beat_correct);
-      assert (discard_correct);
-      assert (none_lost);
+      RingLegal : assert (ring_legal);
+      ShadowInBank : assert (shadow_in_bank);
+      PipesMatch : assert (pipes_match);
+      BufferCounts : assert (buffer_counts);
+      BufferMatches : assert (buffer_matches);
     end
   end
 `else
-  `MFH_ASSERT(DataFollowsMarks, !wr_valid_i || data_follows, clk_i, rst_ni)
-  `MFH_ASSERT(BeatExpected, beat_expected, clk_i, rst_ni)
-  `MFH_ASSERT(BeatCorrect, beat_correct, clk_i, rst_ni)
-  `MFH_ASSERT(DiscardCorrect, discard_correct, clk_i, rst_ni)
-  `MFH_ASSERT(NoneLost, none_lost, clk_i, rst_ni)
+  `MFH_ASSERT(RingLegal, ring_legal, clk_i, rst_ni)
+  `MFH_ASSERT(ShadowInBank, shadow_in_bank, clk_i, rst_ni)
+  `MFH_ASSERT(PipesMatch, pipes_match, clk_i, rst_ni)
+  `MFH_ASSERT(BufferCounts, buffer_counts, clk_i, rst_ni)
+  `MFH_ASSERT(BufferMatches, buffer_matches, clk_i, rst_ni)
+`endif
+
+`ifdef FORMAL
+  // REACHABILITY
+  // The tracked element is read back in a second turn of its slot, reads
+  // zero there after a nonzero value in the first, and is read once more
+  // after its slot was released.
+  mfh_slot_state_e       track_state_q = SLOT_CLEAR;
+  logic            [1:0] turns_q = '0;
+  logic                  left_value_q = 1'b0;  // a nonzero value was written in an earlier turn
+
+  always_ff @(posedge clk_i) begin
+    track_state_q <= track_state;
+    if (track_state == SLOT_RECEIVING && track_state_q != SLOT_RECEIVING && turns_q != 2'd3) begin
+      turns_q <= turns_q + 2'd1;
+    end
+    if (track_state == SLOT_CLEAR && u_check.written_q && u_check.value_q != '0) begin
+      left_value_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      CoverValueRead : cover (u_check.head_owned && u_check.head.written
+                              && u_check.head.value != '0);
+      CoverSecondTurnValue : cover (u_check.head_owned && u_check.head.written && turns_q == 2'd2);
+      CoverSecondTurnUnwritten : cover (u_check.head_owned && !u_check.head.written
+                                        && turns_q == 2'd2 && left_value_q);
+      CoverReadAfterRelease : cover (u_check.pop && u_check.head.tracked && u_check.head.discard
+                                     && left_value_q);
+    end
+  end
 `endif
 
 endmodule
