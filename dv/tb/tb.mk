@@ -4,7 +4,8 @@ TB_SRCS    := $(TB_DIR)/mfh_top_tb_cfg_pkg.sv $(TB_DIR)/mfh_top_tb_frame_pkg.sv 
               $(TB_DIR)/mfh_top_tb_model_pkg.sv $(TB_DIR)/mfh_top_tb_ul_model_pkg.sv \
               $(TB_DIR)/mfh_top_tb_if.sv \
               $(TB_DIR)/mfh_top_tb_env_pkg.sv $(TB_DIR)/mfh_top_tb.sv \
-              dv/ctb/ctb_track_checker.sv dv/ctb/ctb_track_monitor.sv dv/ctb/ctb_track_bind.sv
+              dv/ctb/ctb_track_checker.sv dv/ctb/ctb_track_monitor.sv dv/ctb/ctb_track_bind.sv \
+              formal/playout/playout_checker.sv formal/playout/playout_bind.sv
 TB_BIN     := $(TB_BUILD)/Vmfh_top_tb
 TB_TESTS   := $(TB_DIR)/tests.txt $(TB_DIR)/tests_ul.txt
 

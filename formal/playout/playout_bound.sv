@@ -3,25 +3,31 @@ module playout_bound
   import mfh_pkg::*;
 (
     input logic       clk_i,
-    input logic [3:0] latency,      // CTB request to beat, 4 to 8, held
-    input logic [4:0] lead,         // prefetch to play-out, 12 to 16 cycles, held
+    input logic [3:0] latency,      // CTB request to beat, 4 to 8 and below capacity, held
+    input logic [3:0] capacity,     // CTB reads held or in flight, 6 to 9, held
+    input logic       registered,   // CTB ready from a register, held
+    input logic [4:0] lead,         // prefetch to play-out, 12 to 31 cycles, held
     input logic       alloc_go,
     input logic       prefetch_go,
     input logic       abandon_go
 );
 
-  localparam int unsigned CTB_CAP = 9;  // below K, so reads and beats overlap
   localparam int unsigned PRBS = 1;
   localparam int unsigned PIPE_LEN = 8;
   localparam int unsigned CLEAR_LEN = 3;
+  localparam int unsigned K_TOTAL = RE_PER_PRB * PRBS;
 
   // Choices held for the whole trace
   logic [3:0] latency_q = '0;
+  logic [3:0] capacity_q = '0;
+  logic       registered_q = 1'b0;
   logic [4:0] lead_q = '0;
 
   always_ff @(posedge clk_i) begin
-    latency_q <= latency;
-    lead_q    <= lead;
+    latency_q    <= latency;
+    capacity_q   <= capacity;
+    registered_q <= registered;
+    lead_q       <= lead;
   end
 
   // RESET
@@ -181,10 +187,14 @@ module playout_bound
 
   // CTB READ PORT
   // Requests come out in order after exactly latency cycles into an elastic
-  // buffer. Random holds are left to the unit bench.
+  // buffer, and at most capacity are held or in flight. The ready is either
+  // combinational or registered like the buffer's own credit. Random holds
+  // are left to the unit bench.
   logic [PIPE_LEN-1:0] pipe_q = '0;
   logic [         4:0] queued_q = '0;
   logic [         4:0] inflight;
+  logic [         4:0] outstanding;
+  logic                credit_q = 1'b0;
   logic                arrive;
 
   always_comb begin
@@ -194,113 +204,180 @@ module playout_bound
 
   assign arrive = pipe_q[latency-4'd2];
   assign rd_data_valid = queued_q != '0;
-  assign rd_ready = rst_n && (inflight + queued_q < 5'(CTB_CAP));
+  assign outstanding = inflight + queued_q;
+  assign rd_ready = rst_n && (registered ? credit_q : outstanding < 5'(capacity));
 
   always_ff @(posedge clk_i) begin
     pipe_q   <= {pipe_q[PIPE_LEN-2:0], rd_valid && rd_ready};
     queued_q <= queued_q + 5'(arrive) - 5'(rd_data_valid && rd_data_ready);
+    credit_q <= rst_n && (outstanding + 5'(rd_valid && rd_ready)
+                          - 5'(rd_data_valid && rd_data_ready) < 5'(capacity));
   end
 
   // PROPERTIES
-  // A symbol advanced by the play-out and not abandoned since starts on the
-  // cycle after its play-out event and sends K beats without a gap.
-  logic             armed_q = 1'b0;  // a symbol is between advance and its first beat
-  logic [SYM_W-1:0] armed_symbol_q = '0;
-  logic             expect_first_q = 1'b0;
-  logic [      5:0] beats_left_q = '0;
-  logic [      5:0] k_total;
+  playout_checker u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ev_prefetch_i  (ev_prefetch),
+      .ev_playout_i   (ev_playout),
+      .ev_abandon_i   (ev_abandon),
+      .slot_state_i   (slot_state),
+      .slot_symbol_i  (slot_symbol),
+      .advance_i      (advance),
+      .advance_slot_i (advance_slot),
+      .release_i      (release_valid),
+      .release_slot_i (release_slot),
+      .rd_valid_i     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_slot_i      (rd_slot),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_ready_i(rd_data_ready),
+      .pre_valid_i    (pre_valid),
+      .pre_first_i    (pre_first),
+      .pre_last_i     (pre_last),
+      .pre_abort_i    (pre_abort),
+      .pre_symbol_i   (pre_symbol),
+      .abandoned_i    (abandoned)
+  );
 
-  assign k_total = 6'(12 * PRBS);
+  // INDUCTION INVARIANTS
+  localparam logic [1:0] IDLE = 2'd0;
+  localparam logic [1:0] FILL = 2'd1;
+  localparam logic [1:0] SEND = 2'd2;
 
-  always_ff @(posedge clk_i) begin
-    if (rst_n) begin
-      expect_first_q <= 1'b0;
-      if (advance && !ev_abandon) begin
-        armed_q        <= 1'b1;
-        armed_symbol_q <= ev_prefetch.symbol;
-      end
-      if (ev_abandon) armed_q <= 1'b0;
-      if (armed_q && ev_playout.valid && ev_playout.symbol == armed_symbol_q && !ev_abandon) begin
-        armed_q        <= 1'b0;
-        expect_first_q <= 1'b1;
-      end
-      if (pre_valid) beats_left_q <= pre_first ? k_total - 6'd1 : beats_left_q - 6'd1;
-    end
-  end
+  logic [      1:0] dut_state;
+  logic [SYM_W-1:0] unfetched;  // symbols opened and not yet prefetched
+  logic             ring_legal;  // states, pointer, clear counts, the playing slot
+  logic             ring_symbols;  // occupied slots hold the last symbols opened, in ring order
+  logic             waits_legal;  // waiting play-outs are the last one or two prefetches
+  logic             sequencer_legal;  // sequencer counts and the armed symbol agree
+  logic             reads_balance;  // reads in the port are the sequencer's pending and dropped beats
 
-  // Cycles a slot has stayed RECEIVING since its symbol's prefetch
-  logic [DL_SLOTS-1:0]      fetched_q = '0;
-  logic [DL_SLOTS-1:0][1:0] fetched_age_q = '0;
-
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < DL_SLOTS; slot++) begin
-      if (state_q[slot] != SLOT_RECEIVING) begin
-        fetched_q[slot] <= 1'b0;
-      end else if (fetch_valid && next_fetch_q == symbol_q[slot]) begin
-        fetched_q[slot]     <= 1'b1;
-        fetched_age_q[slot] <= '0;
-      end else if (fetched_q[slot] && fetched_age_q[slot] != 2'd3) begin
-        fetched_age_q[slot] <= fetched_age_q[slot] + 2'd1;
-      end
-    end
-  end
-
-  logic [1:0] playing_count;
+  assign dut_state = 2'(dut.state_q);
+  assign unfetched = next_open_q - next_fetch_q;
 
   always_comb begin
-    playing_count = '0;
+    ring_legal = (alloc_ptr_q < 2'(DL_SLOTS)) && (unfetched <= SYM_W'(DL_SLOTS));
     for (int slot = 0; slot < DL_SLOTS; slot++) begin
-      playing_count = playing_count + 2'(state_q[slot] == SLOT_PLAYING);
+      if (!(state_q[slot] inside {SLOT_FREE, SLOT_CLEAR, SLOT_RECEIVING, SLOT_PLAYING})) begin
+        ring_legal = 1'b0;
+      end
+      if (state_q[slot] == SLOT_CLEAR && clear_q[slot] > 2'(CLEAR_LEN - 1)) ring_legal = 1'b0;
+      if ((state_q[slot] == SLOT_PLAYING) != (dut_state != IDLE && dut.slot_q == 2'(slot))) begin
+        ring_legal = 1'b0;
+      end
+    end
+    if (dut_state != IDLE && (dut.slot_q >= 2'(DL_SLOTS) || symbol_q[dut.slot_q] != dut.symbol_q)) begin
+      ring_legal = 1'b0;
+    end
+    if (dut.guard_pending_q && dut.guard_slot_q >= 2'(DL_SLOTS)) ring_legal = 1'b0;
+  end
+
+  always_comb begin
+    int unsigned waiting;
+    ring_symbols = 1'b1;
+    waiting      = 0;
+    for (int slot = 0; slot < DL_SLOTS; slot++) begin
+      int unsigned distance;
+      logic        guarded;
+      distance = (int'(alloc_ptr_q) + 2 * DL_SLOTS - 1 - slot) % DL_SLOTS + 1;
+      guarded  = dut.guard_pending_q && dut.guard_slot_q == 2'(slot);
+      if (state_q[slot] inside {SLOT_RECEIVING, SLOT_PLAYING}
+          && symbol_q[slot] != next_open_q - SYM_W'(distance)) begin
+        ring_symbols = 1'b0;
+      end
+      if (state_q[slot] == SLOT_RECEIVING && !guarded) begin
+        waiting = waiting + 1;
+        if (SYM_W'(symbol_q[slot] - next_fetch_q) >= unfetched) ring_symbols = 1'b0;
+      end
+      if (guarded && !(state_q[slot] == SLOT_RECEIVING
+                       && symbol_q[slot] == next_fetch_q - SYM_W'(1))) begin
+        ring_symbols = 1'b0;
+      end
+      if (u_check.fetched_q[slot] && u_check.fetched_age_q[slot] > 2'd1) ring_symbols = 1'b0;
+      if (u_check.fetched_q[slot] && state_q[slot] == SLOT_RECEIVING
+          && !(guarded && u_check.fetched_age_q[slot] == 2'd0)) begin
+        ring_symbols = 1'b0;
+      end
+    end
+    if (SYM_W'(waiting) != unfetched) ring_symbols = 1'b0;
+  end
+
+  always_comb begin
+    waits_legal = 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      if (wait_valid_q[w] && wait_q[w] > lead - 5'd1) waits_legal = 1'b0;
+    end
+    if (wait_valid_q == 2'b11) begin
+      if (wait_q[0] == wait_q[1]) waits_legal = 1'b0;
+      if (wait_symbol_q[wait_q[0] < wait_q[1] ? 0 : 1] != next_fetch_q - SYM_W'(1)) begin
+        waits_legal = 1'b0;
+      end
+      if (wait_symbol_q[wait_q[0] < wait_q[1] ? 1 : 0] != next_fetch_q - SYM_W'(2)) begin
+        waits_legal = 1'b0;
+      end
+    end
+    if (wait_valid_q == 2'b01 && wait_symbol_q[0] != next_fetch_q - SYM_W'(1)) waits_legal = 1'b0;
+    if (wait_valid_q == 2'b10 && wait_symbol_q[1] != next_fetch_q - SYM_W'(1)) waits_legal = 1'b0;
+    if (u_check.armed_q && !((wait_valid_q[0] && wait_symbol_q[0] == u_check.armed_symbol_q)
+                     || (wait_valid_q[1] && wait_symbol_q[1] == u_check.armed_symbol_q))) begin
+      waits_legal = 1'b0;
     end
   end
 
+  always_comb begin
+    sequencer_legal = (u_check.armed_q == (dut_state == FILL)) && (dut_state != 2'd3)
+        && (!u_check.armed_q || u_check.armed_symbol_q == dut.symbol_q);
+    if (dut_state == IDLE && dut.pending_q != '0) sequencer_legal = 1'b0;
+    if (dut_state == FILL && dut.sent_q != '0) sequencer_legal = 1'b0;
+    if (dut_state == SEND && dut.drop_q != '0) sequencer_legal = 1'b0;
+    if (dut_state != IDLE && (dut.k_total_q != K_W'(K_TOTAL) || dut.issue_k_q > dut.k_total_q
+                              || dut.issue_k_q != dut.sent_q + dut.pending_q)) begin
+      sequencer_legal = 1'b0;
+    end
+    if (dut_state == SEND && !pre_valid) sequencer_legal = 1'b0;
+    if (pre_valid && !pre_last && dut_state != SEND) sequencer_legal = 1'b0;
+    if (pre_valid && !pre_first && 32'(u_check.beats_left_q) + 32'(dut.sent_q) != 32'(K_TOTAL) + 1) begin
+      sequencer_legal = 1'b0;
+    end
+    if (pre_valid && pre_first && (dut.sent_q != K_W'(1) || !u_check.expect_first_q)) begin
+      sequencer_legal = 1'b0;
+    end
+    if ((dut_state != IDLE || pre_valid) && u_check.armed_k_q != K_W'(K_TOTAL)) begin
+      sequencer_legal = 1'b0;
+    end
+  end
+
+  assign reads_balance = (32'(outstanding) == 32'(dut.pending_q) + 32'(dut.drop_q))
+      && (outstanding == 5'(u_check.reads_q)) && (outstanding <= 5'(capacity))
+      && (!credit_q || outstanding < 5'(capacity));
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
-      assume (latency == latency_q && lead == lead_q);
-      assume (latency >= 4'd4 && latency <= 4'd8);
-      assume (lead >= 5'd12 && lead <= 5'd16);
+      assume (latency == latency_q && capacity == capacity_q && registered == registered_q);
+      assume (lead == lead_q);
+      assume (latency >= 4'd4 && latency <= 4'd8 && latency < capacity);
+      assume (capacity >= 4'd6 && capacity <= 4'd9);
+      assume (lead >= 5'd12);
 
-      // First beat on the instant, and only there
-      if (expect_first_q) assert (pre_valid && pre_first && pre_symbol == armed_symbol_q);
-      if (pre_first) assert (expect_first_q);
+      // The read port model returns zero data
+      ZeroData : assert (pre_data == '0);
 
-      // K beats without a gap, an abort ends the symbol on the next beat
-      if (pre_valid && !pre_last) assert (beats_left_q != 6'd1 || pre_first);
-      if (pre_valid && pre_last && !pre_abort) begin
-        assert (pre_first ? k_total == 6'd1 : beats_left_q == 6'd1);
-        assert (inflight == '0 && queued_q == '0);  // no beat of another symbol left behind
-      end
-      if ($past(pre_valid && !pre_last)) assert (pre_valid && !pre_first);
-      if ($past(pre_valid && !pre_last && ev_abandon)) assert (pre_last && pre_abort);
-      if (pre_abort) assert (pre_valid && pre_last && $past(ev_abandon));
-      if ($past(pre_abort)) assert (!pre_valid);
+      RingLegal : assert (ring_legal);
+      RingSymbols : assert (ring_symbols);
+      WaitsLegal : assert (waits_legal);
+      SequencerLegal : assert (sequencer_legal);
+      ReadsBalance : assert (reads_balance);
 
-      // Ring ownership
-      assert (playing_count <= 2'd1);
-      if (rd_valid) assert (slot_state[rd_slot] == SLOT_PLAYING);
-      if (advance) assert (slot_state[advance_slot] == SLOT_RECEIVING);
-      if (release_valid) begin
-        assert (slot_state[release_slot] == SLOT_RECEIVING ||
-                slot_state[release_slot] == SLOT_PLAYING);
-      end
-      assert (pre_data == '0);
-
-      // A symbol refused at its prefetch gives its slot back within two
-      // cycles and is counted once
-      for (int slot = 0; slot < DL_SLOTS; slot++) begin
-        if (fetched_q[slot]) assert (fetched_age_q[slot] < 2'd2);
-      end
-      if (release_valid && slot_state[release_slot] == SLOT_RECEIVING) assert (abandoned == 3'd1);
-      if (abandoned != '0) begin
-        assert (abandoned == 3'd1 && release_valid && slot_state[release_slot] == SLOT_RECEIVING);
-      end
-
-      // Reachability of the cases above
-      cover (pre_valid && pre_last && !pre_abort);
-      cover (pre_valid && pre_last && !pre_abort && latency == 4'd8 && lead == 5'd12);
-      cover (pre_valid && pre_abort);
-      cover (abandoned != '0);
-      cover (played && $past(abandoned != '0, 2));
+      // Reachability
+      CoverPlayed : cover (pre_valid && pre_last && !pre_abort);
+      CoverPlayedSlowest : cover (pre_valid && pre_last && !pre_abort && latency == 4'd8
+                                  && lead == 5'd12);
+      CoverPlayedLikeBuffer : cover (pre_valid && pre_last && !pre_abort && latency == 4'd5
+                                     && capacity == 4'd6 && registered && lead == 5'd12);
+      CoverAborted : cover (pre_valid && pre_abort);
+      CoverRefused : cover (abandoned != '0);
+      CoverPlayedAfterRefusal : cover (played && $past(abandoned != '0, 2));
     end
   end
 

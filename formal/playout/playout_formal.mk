@@ -4,7 +4,7 @@ PLAYOUT_FORMAL_BUILD := build/formal/playout
 
 .PHONY: formal-playout
 
-# Bounded proof at depth 45 and the cover run that shows its cases are
+# Unbounded proof by k-induction and the cover run that shows its cases are
 # reached. Either one failing, or not deciding, fails the target. Sby runs
 # from the proof's directory, where its file list is rooted.
 $(PLAYOUT_FORMAL_BUILD)/%.result: FORCE
