@@ -281,8 +281,9 @@ task automatic test_expiry_mid_fill();
   end_test("ul_ctx_expiry_mid_fill");
 endtask
 
-// A time step in mid-fill frees every context and slot without UL late or
-// overrun counts, and the next symbol runs normally
+// A time step in mid-fill frees every context and slot. The three stored
+// sections count late, the filling symbol counts incomplete, and the next
+// symbol runs normally.
 task automatic test_abandon_mid_fill();
   int c;
   begin_test();
@@ -305,7 +306,7 @@ task automatic test_abandon_mid_fill();
     if (slot_state[s] != SLOT_FREE) note_error($sformatf("slot %0d not FREE after the abandon", s));
   end
   if (pending != '0) note_error("pending sections after the abandon");
-  expect_counts(1, 0, 0);
+  expect_counts(1, 3, 0);
 
   open_symbol(16'd62, 2, now_ns() + FAR_NS);
   request(16'd62, 0, 0, 0, 2, RX_ACCEPT_C);
@@ -313,7 +314,7 @@ task automatic test_abandon_mid_fill();
   wait_full(16'd62, 40, c);
   if (c < 0) note_error("symbol 62 never full after the abandon");
   else check_slot(ctx[c].slot, 16'd62, 24);
-  expect_counts(1, 0, 0);
+  expect_counts(1, 3, 0);
   end_test("ul_ctx_abandon_mid_fill");
 endtask
 
@@ -784,6 +785,128 @@ task automatic test_drain_meets_overrun();
   end_test("ul_ctx_drain_meets_overrun");
 endtask
 
+// An abandon with sections pending in every context counts each one late,
+// except one whose last packet starts in the abandon cycle. An expiry while
+// those counts go out must not lose any.
+task automatic test_abandon_counts_late();
+  int c;
+  int done_ctx;
+  int expected;
+  begin_test();
+  for (int n = 0; n < 4; n++) open_symbol(SYM_W'(110 + n), 2, now_ns() + FAR_NS);
+  expected = 0;
+  for (int n = 0; n < 4; n++) begin
+    for (int stream = 0; stream <= n * 5; stream++) begin
+      request(SYM_W'(110 + n), stream % LAYERS, stream / LAYERS, 0, 1, RX_ACCEPT_C);
+      expected++;
+    end
+  end
+  send_columns(16'd110, 0, 24, 1'b1);
+  wait_full(16'd110, 40, c);
+  if (c < 0) note_error("symbol 110 never full");
+  done_ctx = (c >= 0) ? c : 0;
+  sect_done       = 1'b1;
+  sect_done_ctx   = UL_CTX_W'(done_ctx);
+  sect_done_entry = UL_ENTRY_W'(entry_of(0, 0));
+  ev_abandon      = 1'b1;
+  step();
+  sect_done  = 1'b0;
+  ev_abandon = 1'b0;
+  expected--;
+  open_symbol(16'd120, 2, now_ns() - DEADLINE_NS);
+  step(4);
+  if (find_ctx(16'd120) >= 0) note_error("context of symbol 120 not expired");
+  if (live_contexts() != 0) note_error("contexts live after the abandon");
+  expect_counts(0, expected, 0);
+  end_test("ul_ctx_abandon_counts_late");
+endtask
+
+// A window that opens in the cycle a context is freed by its expiry does not
+// get that context, one that opens a cycle later does. The open is placed
+// at every cycle from four before to four after the free, which comes in the
+// first cycle whose block time reaches E(n). The expired sections count late
+// once whatever the offset.
+task automatic test_expiry_meets_open();
+  longint unsigned expiry;
+  int              cycles_to_free;
+  bit              old_live;
+  for (int offset = -4; offset <= 4; offset++) begin
+    begin_test();
+    expiry = now_ns() + 200 + DEADLINE_NS;
+    open_symbol(16'd130, 2, now_ns() + 200);
+    for (int n = 1; n < 4; n++) open_symbol(SYM_W'(130 + n), 2, now_ns() + FAR_NS);
+    request(16'd130, 2, 0, 0, 1, RX_ACCEPT_C);
+    request(16'd130, 3, 1, 0, 1, RX_ACCEPT_C);
+    while (longint'(block_time) + 40 < longint'(expiry)) step();
+    // Cycles from this one to the first whose block time reaches E(n)
+    cycles_to_free = 0;
+    while ((time_ps + longint'(cycles_to_free) * 3125) / 1000 < expiry) cycles_to_free++;
+    // The open is seen a cycle ahead of the window, so offset 0 puts the
+    // window open in the cycle the context is freed
+    step(cycles_to_free - 1 + offset);
+    old_live              = find_ctx(16'd130) >= 0;
+    ev_dl_open.valid      = 1'b1;
+    ev_dl_open.symbol     = 16'd134;
+    ev_dl_open.cfg.prbs   = PRB_W'(2);
+    ev_dl_open.cfg.layers = LAYER_CNT_W'(16);
+    ev_dl_open_start      = now_ns() + FAR_NS;
+    dl_open_ok            = 1'b1;
+    step();
+    ev_dl_open = '0;
+    dl_open_ok = 1'b0;
+    if (old_live != (offset <= 0)) begin
+      note_error($sformatf("offset %0d: expired context %s in the cycle the open was seen",
+                           offset, old_live ? "still live" : "already free"));
+    end
+    if (offset == 0 && find_ctx(16'd130) >= 0) begin
+      note_error("offset 0: context not freed in the window-open cycle");
+    end
+    step();
+    if (old_live && find_ctx(16'd134) >= 0) begin
+      note_error($sformatf("offset %0d: the window took a context that was not free", offset));
+    end
+    if (!old_live && find_ctx(16'd134) < 0) begin
+      note_error($sformatf("offset %0d: a free context was not given to the window", offset));
+    end
+    step(4);
+    if (find_ctx(16'd130) >= 0) note_error("symbol 130 never expired");
+    if (live_contexts() != (old_live ? 3 : 4)) begin
+      note_error($sformatf("offset %0d: %0d contexts live", offset, live_contexts()));
+    end
+    // A window without a context refuses its descriptors
+    request(16'd134, 0, 0, 0, 1, old_live ? RX_CONFLICT : RX_ACCEPT_C);
+    expect_counts(0, 2, 0);
+    end_test($sformatf("ul_ctx_expiry_meets_open_%0d", offset + 4));
+  end
+endtask
+
+// The deadline table is read through a registered max tree, so the table of
+// the cycle five before the window open sets E(n). A change four cycles
+// before the open is not seen, one five or more cycles before it is.
+task automatic test_expiry_table_age();
+  longint unsigned start_ns;
+  mfh_cfg_t        bench_cfg;
+  bit              live;
+  for (int lead = 1; lead <= 8; lead++) begin
+    begin_test();
+    bench_cfg = cfg_active;
+    // The new table holds from the cycle after this edge, and the window
+    // opens lead cycles after that cycle
+    for (int s = 0; s < LAYERS; s++) cfg_active.ul_deadline_ns[s] = DELTA_W'(2 * DEADLINE_NS);
+    step(lead - 1);
+    start_ns = now_ns() + 200;
+    open_symbol(16'd140, 2, start_ns);
+    while (block_time < start_ns + DEADLINE_NS + 20) step();
+    live = find_ctx(16'd140) >= 0;
+    if (live != (lead >= 5)) begin
+      note_error($sformatf("table changed %0d cycles before the window open: %s deadline used",
+                           lead, live ? "new" : "old"));
+    end
+    cfg_active = bench_cfg;
+    end_test($sformatf("ul_ctx_expiry_table_age_%0d", lead));
+  end
+endtask
+
 task automatic run_tests();
   test_fill_drain();
   test_overrun();
@@ -793,8 +916,11 @@ task automatic run_tests();
   test_expiry();
   test_expiry_exact_cycle();
   test_expiry_fixed_at_alloc();
+  test_expiry_table_age();
   test_expiry_mid_fill();
   test_abandon_mid_fill();
+  test_abandon_counts_late();
+  test_expiry_meets_open();
   test_conflict();
   test_ram_arbitration();
   test_reset_mid_fill();
