@@ -18,8 +18,9 @@ the corner-turn buffer (``make test-ctb``), ``regs_check_codes`` and
 ``regs_check_changeover`` are unit tests of the registers (``make test-timebase``), ``egress_*`` and ``ul_ctx_*``
 are unit tests of the egress framer (``make test-egress``) and the UL
 contexts (``make test-ul-ctx``), ``make formal-playout`` is the
-bounded proof of the play-out timing, and ``make model`` runs the slot ring
-models described in ``models.rst``. Every test named here passes in
+unbounded proof (k-induction) of the play-out timing for one-PRB symbols,
+whose checker also runs in ``make test-playout`` and ``make test-top``, and
+``make model`` runs the slot ring models described in ``models.rst``. Every test named here passes in
 ``make test``.
 
 .. list-table::
@@ -63,7 +64,9 @@ models described in ``models.rst``. Every test named here passes in
        slot.
      - ``top_layers_change``, and at the unit level
        ``ctb_dl_partial_carriers_and_random_lanes`` (layer count and carrier
-       change from symbol to symbol, every column read checks all 16 layers)
+       change from symbol to symbol, every column read checks all 16 layers),
+       and ``make formal-ctb`` (an element not written in a turn of its slot
+       reads zero, unbounded, at 4 banks)
    * - A5
      - A UL context was freed only by drain, abandon or an incomplete
        symbol. Four symbols that the combiner skipped blocked every later UL

@@ -377,6 +377,335 @@ The worst path between flops in ``make synth`` crosses the egress framer and
 the UL contexts that way. The gate-level run of the netlist from X in Icarus
 has not been run.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof, each task in its own directory
+under ``build/``. Yosys reads the RTL, the harness and the checker through
+read_slang with ``FORMAL`` defined. A task passes only when SymbiYosys ends
+with ``DONE (PASS)``. A failed, undecided or interrupted task fails its
+target.
+
+Note that read_slang also defines ``SYNTHESIS``. The ``MFH_ASSERT`` macros
+of the RTL are therefore empty in a proof, and a proof checks only the
+assertions of its own harness and checker. The RTL's own assertions run in
+simulation only.
+
+Every end property of a proof is also written as concurrent SVA in the same
+checker file and runs in Verilator. The DL element checker
+(``dv/ctb/ctb_track_checker.sv``) is bound into every ``mfh_ctb`` of
+``make test-ctb`` and ``make test-top``, one tracked element per bank, and
+the play-out checker (``formal/playout/playout_checker.sv``) into
+``mfh_playout`` in ``make test-playout`` and ``make test-top``. The address
+properties, and the DL element harness with its invariants, also run at the
+proof size in the ``ctb_props`` bench of ``make test-ctb``. The play-out
+harness and its invariants run in the proof only.
+
+The times below were taken on the shared 8-core machine at a load average
+of about 13. The whole of ``make formal JOBS=1`` took 9 min 16 s.
+
+.. list-table:: Proofs (``time make formal JOBS=1``, one task at a time)
+   :header-rows: 1
+
+   * - task
+     - what it proves
+     - size
+     - method
+     - time
+   * - ``formal-ctb``, ``addr_small``
+     - lane validity, bank routing, distinct lanes, skew, word address, and
+       no two accesses with different elements on one word
+     - 4 lanes, 8 REs
+     - one step (combinational)
+     - 2 s
+   * - ``formal-ctb``, ``addr_full_range``
+     - a lane is valid exactly when enabled and inside the carrier
+     - 16 lanes, 3,300 REs
+     - one step (combinational)
+     - 4 s
+   * - ``formal-ctb``, ``addr_full_routing``
+     - every bank is enabled exactly when its lane is valid, and no two
+       banks take one lane
+     - 16 lanes, 3,300 REs
+     - one step (combinational)
+     - 7 s
+   * - ``formal-ctb``, ``addr_full_skew``
+     - every enabled bank is the element's bank ``(k + l) mod 16``
+     - 16 lanes, 3,300 REs
+     - one step (combinational)
+     - 6 s
+   * - ``formal-ctb``, ``addr_full_address``
+     - every enabled bank gets the element's word ``l x 207 + floor(k / 16)``
+     - 16 lanes, 3,300 REs
+     - one step (combinational)
+     - 26 s
+   * - ``formal-ctb``, ``addr_full_injective``
+     - two rows and two columns never put different elements on one word
+     - 16 lanes, 3,300 REs
+     - one step (combinational)
+     - 184 s
+   * - ``formal-ctb``, ``noloss_prove``
+     - nothing lost or duplicated through the DL buffer (below)
+     - 4 banks, 4 layers, 8 REs, 3 slots
+     - k-induction, depth 6, unbounded
+     - 11 s
+   * - ``formal-ctb``, ``noloss_cover``
+     - the cases of the DL element proof are reached, slot reuse included
+     - as above
+     - cover, depth 32
+     - 40 s
+   * - ``formal-playout``, ``prove``
+     - play-out bound (below)
+     - ``K = 12``, 16 layers, 3 slots
+     - k-induction, depth 14, unbounded
+     - 47 s
+   * - ``formal-playout``, ``cover``
+     - the cases of the play-out proof are reached
+     - as above
+     - cover, depth 30
+     - 186 s
+   * - ``formal-egress``, ``prove``
+     - egress sequence numbers rise by one per stream
+     - shipped size
+     - induction, depth 1, unbounded
+     - 39 s
+   * - ``formal-egress``, ``cover``
+     - a third frame of one stream and a killed frame are reached
+     - shipped size
+     - cover, depth 9
+     - 4 s
+
+The address tasks are combinational, so their one step covers every
+input, which makes them complete proofs at their size. The ``full_*`` tasks
+split the six address properties of ``ctb_addr_props.sv`` over five runs
+at full size. ``addr_full_injective`` is the longest. On it Yices ran for
+4.5 minutes and Boolector for 3.5 minutes without an answer before we
+stopped them, where Bitwuzla took 2 to 3 minutes, and abc bmc3 does not
+take a model without flops, so the task stays on Bitwuzla.
+
+DL buffer: nothing lost or duplicated
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``formal/ctb/ctb_dl_noloss.sv`` drives a DL ``mfh_ctb`` with three
+slots, 4 banks, 4 layers, 8 REs and 2-bit REs. Every input is free:
+
+- ring requests (allocate, advance, release and abandon, for any slot)
+- row writes of any slot, layer, start from -16 to 15, lane enables and data
+- column reads of any slot and start, and the output ready
+- reset, which starts the trace and may come back in any later cycle
+
+One element (slot, layer, RE) is chosen freely at the start and held. The
+checker follows every access through the buffer's two-cycle request
+pipeline. It keeps a shadow of the last value written to the tracked element
+in the current turn of its slot, where a turn runs from allocation until the
+slot leaves RECEIVING and PLAYING. It expects one beat per accepted read, in
+order.
+
+.. list-table:: Properties of the DL element checker
+   :header-rows: 1
+
+   * - assertion
+     - holds when
+   * - ``TrackedReadValue``
+     - a read of the tracked element from its PLAYING slot returns the
+       last value written to it in this turn
+   * - ``TrackedReadUnwritten``
+     - before its first write in a turn, the tracked element reads zero
+   * - ``ReadDiscardFlag``
+     - a beat is flagged discarded exactly when its slot was not PLAYING
+       when the read reached the banks
+   * - ``DiscardReadsZero``
+     - a discarded beat is all zeros, so nothing is read from a slot after
+       its release
+   * - ``BeatHasRead``
+     - no beat leaves without an accepted read behind it
+   * - ``BeatOnTime``
+     - a beat is on offer from the third cycle after its read reached the
+       banks until it is taken, so no beat is lost
+   * - ``WriteDiscardFlag``
+     - ``wr_discard_o`` marks exactly the writes whose slot is not
+       RECEIVING when they reach the banks
+
+The data are free and the tracked element is any element. A write that also
+lands on a second word, or a read that returns a word other than its own,
+therefore shows up as a wrong value of the element that owns that word. In
+this sense every write of the element lands once, in its own word, and every
+read of it gives exactly one beat with the value last written.
+
+Induction needs the invariants below as assertions of their own. With them
+the proof closes by k-induction at depth 6.
+
+.. list-table:: Invariants of the DL element proof
+   :header-rows: 1
+
+   * - assertion
+     - holds when
+   * - ``RingLegal``
+     - every slot is FREE, CLEAR, RECEIVING or PLAYING, the ring pointer is
+       below 3, and a clear count is zero outside CLEAR
+   * - ``ShadowInBank``
+     - the tracked word of the tracked slot holds the shadow (or zero when
+       not yet written) in RECEIVING and PLAYING, holds zero in FREE and
+       once the clear has passed it, and FREE has no shadow
+   * - ``PipesMatch``
+     - the checker's request stages and expected-beat queue line up with
+       the buffer's pipeline valids and its output buffer fill
+   * - ``BufferCounts``
+     - the output buffer's fill, credits and pointers agree with the reads
+       in flight
+   * - ``BufferMatches``
+     - every beat held in the output buffer has the discard flag, zero data
+       and tracked value that the checker expects for it
+
+The cover task shows that the proof reaches slot reuse. The tracked element
+is read back with a nonzero value, read back again in a second turn of its
+slot, read as zero there after a nonzero value in the first turn, and read
+from its slot after that slot was released. The last of these is reached at
+step 25 of 32.
+
+The proof leaves out:
+
+- the UL buffer (column writes, row reads, two slots, no clear), which only
+  the bound checker covers, in simulation
+- the full size. The address functions at full size are the ``addr_full_*``
+  tasks
+- the RAM macro wrapper. The banks are the behavioural model of
+  ``mfh_sram_sp``
+- the read layer and the slot symbol, which are tied to zero, because a
+  column read and the buffer's data path do not use them
+
+Play-out bound
+~~~~~~~~~~~~~~
+
+The harness ``formal/playout/playout_bound.sv`` drives ``mfh_playout`` from
+models of its neighbours:
+
+- a DL ring of three slots, allocated in ring order to consecutive symbols
+  and cleared in three cycles
+- a timebase that prefetches open symbols in order and fires each play-out
+  event a fixed lead of 12 to 31 cycles after its prefetch, with at most two
+  symbols waiting
+- a read port that returns reads in order after a fixed latency of 4 to 8
+  cycles, holds at most 6 to 9 reads, and gives its ready either
+  combinationally or from a register like the buffer's credit, with the
+  latency below the capacity
+
+Latency, capacity, ready and lead are chosen freely and held for the trace.
+Allocation, prefetch and abandon come in free cycles. Every symbol has one
+PRB (``K = 12``) and 16 layers, and the read data are zero.
+
+.. list-table:: Properties of the play-out checker
+   :header-rows: 1
+
+   * - assertion
+     - holds when
+   * - ``FirstOnInstant``
+     - a symbol advanced and not abandoned since sends its first beat, with
+       its symbol number, in the cycle after its play-out event
+   * - ``FirstOnlyThere``
+     - a first beat leaves only in such a cycle
+   * - ``NoGapInSymbol``
+     - a beat that is not the last is followed by a beat of the same symbol
+       in the next cycle
+   * - ``KthBeatIsLast``, ``LastIsKthBeat``
+     - the last beat without an abort is beat ``K`` of the symbol's
+       snapshot, and no earlier one
+   * - ``NoneLeftBehind``
+     - no read is outstanding when a symbol's last beat leaves
+   * - ``AbortEndsSymbol``, ``AbortOnStep``, ``QuietAfterAbort``
+     - an abandon ends a symbol in flight with a last beat that carries the
+       abort flag, only then, and no beat follows in the next cycle
+   * - ``OnePlaying``, ``ReadPlayingSlot``, ``AdvanceReceiving``,
+       ``ReleaseOccupied``
+     - one slot plays at most, reads go to the PLAYING slot, advance takes a
+       RECEIVING slot and a release an occupied one
+   * - ``RefusedSlotReturned``, ``RefusalCounted``
+     - a symbol refused at its prefetch gives its slot back within two
+       cycles and is counted once in ``abandoned_o``
+
+The harness adds ``ZeroData`` (the beats carry the zero data of the read
+port) and these invariants, with which the proof closes by k-induction at
+depth 14:
+
+- ``RingLegal``: ring states, pointer and clear counts are in range, and the
+  PLAYING slot is the sequencer's own slot and symbol
+- ``RingSymbols``: occupied slots hold the last symbols opened in ring
+  order, the slots not yet prefetched are the RECEIVING ones apart from a
+  refused slot waiting for its release, and a refused slot is released in
+  time
+- ``WaitsLegal``: the symbols waiting for their play-out events are the one
+  or two last prefetched, and the armed symbol is one of them
+- ``SequencerLegal``: the sequencer is filling exactly while a symbol is
+  armed, its issue, sent, pending and drop counts agree with its state, and
+  the beat count of the checker agrees with the beats sent
+- ``ReadsBalance``: the reads held or in flight in the port model equal the
+  sequencer's pending and dropped beats and the checker's own count, and
+  stay within the capacity
+
+The cover task reaches a symbol played whole (also at latency 8 and lead 12,
+and with the buffer's own latency 5, capacity 6 and registered ready), a
+symbol aborted, a refusal, and a symbol played whole after a refusal, all by
+step 27 of 30.
+
+The proof leaves out carriers other than one PRB, layer counts other than
+16, read ports that stall a read, and leads, latencies or capacities outside
+the ranges above. The data that the beats carry are the subject of the DL
+element proof and of the top-level tests.
+
+Before the invariants were written, ``abc pdr`` on the harness alone ran for
+10 minutes without deciding the properties, and plain k-induction at depth 20
+failed from unreachable states.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+We checked that the proofs and the bound checkers catch real faults with the
+deliberate test bugs below. Each was applied to a copy of the RTL outside the
+repository, and none is part of the project. The BMC runs (depth 32) use the
+harness without its invariant assertions, so that only the end properties
+can fail. The DL element prove task, invariants included, was also run on
+the first five buffer bugs and failed on each.
+
+.. list-table:: Deliberate test bugs and what caught them
+   :header-rows: 1
+
+   * - file
+     - deliberate test bug
+     - caught by
+   * - ``mfh_ctb_ring.sv``
+     - the clear stops one word short of the end of the bank
+     - ``TrackedReadUnwritten``, BMC step 15
+   * - ``mfh_ctb_ring.sv``
+     - a release sends its slot to FREE without a clear
+     - ``TrackedReadUnwritten``, BMC step 19. In ``make test-ctb`` the bound
+       checker's ``TrackedReadUnwritten`` stopped the DL bench
+   * - ``mfh_ctb_addr.sv``
+     - a row lane moves to the next word on the wrong bit of its offset
+     - ``TrackedReadUnwritten``, BMC step 16
+   * - ``mfh_ctb_rdbuf.sv``
+     - the output buffer pointers wrap one entry early
+     - ``ReadDiscardFlag``, BMC step 16
+   * - ``mfh_ctb.sv``
+     - a write is granted to every slot that is not FREE
+     - ``WriteDiscardFlag``, BMC step 4
+   * - ``mfh_ctb.sv``
+     - beats of discarded reads are not pushed into the output buffer
+     - ``BeatOnTime``, BMC step 8
+   * - ``mfh_playout.sv``
+     - the first beat is not taken on the play-out instant
+     - ``FirstOnInstant``, BMC step 16. In ``make test-playout``, with the
+       RTL's own play-out assertions removed from that copy, the bound
+       checker's ``FirstOnInstant`` stopped the bench
+   * - ``mfh_playout.sv``
+     - the last beat is loaded one beat early
+     - ``LastIsKthBeat`` and ``NoneLeftBehind``, BMC step 26
+   * - ``mfh_playout.sv``
+     - an abandon leaves the pending reads out of the beats to drop
+     - ``NoneLeftBehind``, BMC step 30
+   * - ``mfh_playout.sv``
+     - no read is issued while a symbol is being sent
+     - ``NoGapInSymbol``, BMC step 22
+
 Mutation testing
 ----------------
 

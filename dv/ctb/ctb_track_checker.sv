@@ -232,16 +232,19 @@ module ctb_track_checker
   // written reads zero. A UL element not yet written is left unchecked.
   logic [RE_W_P-1:0] head_lane_data;
   logic              head_owned;  // tracked element, read from its draining slot
-  logic              beat_has_read;  // every beat answers an accepted read
-  logic              beat_on_time;  // no beat is held back past its latency
-  logic              discard_flag;
-  logic              discard_zero;
-  logic              tracked_value;
-  logic              tracked_unwritten;
-  logic              write_discard_flag;
 
-  assign head_lane_data     = rd_data_i[head.lane*RE_W_P+:RE_W_P];
-  assign head_owned         = pop && head.tracked && !head.discard;
+  assign head_lane_data = rd_data_i[head.lane*RE_W_P+:RE_W_P];
+  assign head_owned     = pop && head.tracked && !head.discard;
+
+`ifdef FORMAL
+  logic beat_has_read;  // every beat answers an accepted read
+  logic beat_on_time;  // no beat is held back past its latency
+  logic discard_flag;
+  logic discard_zero;
+  logic tracked_value;
+  logic tracked_unwritten;
+  logic write_discard_flag;
+
   assign beat_has_read      = !pop || (count_q != '0);
   assign beat_on_time       = (due_q == '0) || rd_data_valid_i;
   assign discard_flag       = !pop || (rd_discard_i == head.discard);
@@ -250,7 +253,6 @@ module ctb_track_checker
   assign tracked_unwritten  = !head_owned || head.written || !WRITE_ROWS || (head_lane_data == '0);
   assign write_discard_flag = wr_discard_i == (wr2_valid_q && !write_lands);
 
-`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       BeatHasRead : assert (beat_has_read);

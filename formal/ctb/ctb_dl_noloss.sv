@@ -152,7 +152,6 @@ module ctb_dl_noloss #(
       assume (track_k_i == track_k_q);
     end
   end
-
 `endif
 
   // TRACKED WORD
@@ -300,11 +299,16 @@ module ctb_dl_noloss #(
 
   always_ff @(posedge clk_i) begin
     track_state_q <= track_state;
-    if (track_state == SLOT_RECEIVING && track_state_q != SLOT_RECEIVING && turns_q != 2'd3) begin
-      turns_q <= turns_q + 2'd1;
-    end
-    if (track_state == SLOT_CLEAR && u_check.written_q && u_check.value_q != '0) begin
-      left_value_q <= 1'b1;
+    if (!rst_ni) begin
+      turns_q      <= '0;
+      left_value_q <= 1'b0;
+    end else begin
+      if (track_state == SLOT_RECEIVING && track_state_q != SLOT_RECEIVING && turns_q != 2'd3) begin
+        turns_q <= turns_q + 2'd1;
+      end
+      if (track_state == SLOT_CLEAR && u_check.written_q && u_check.value_q != '0) begin
+        left_value_q <= 1'b1;
+      end
     end
   end
 

@@ -77,26 +77,6 @@ module playout_checker
     end
   end
 
-  // PREVIOUS CYCLE
-  logic beat_open_q;  // a beat that was not the last left
-  logic abandon_open_q;  // and the step came in its cycle
-  logic abandon_q;
-  logic abort_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_open_q    <= 1'b0;
-      abandon_open_q <= 1'b0;
-      abandon_q      <= 1'b0;
-      abort_q        <= 1'b0;
-    end else begin
-      beat_open_q    <= pre_valid_i && !pre_last_i;
-      abandon_open_q <= pre_valid_i && !pre_last_i && ev_abandon_i;
-      abandon_q      <= ev_abandon_i;
-      abort_q        <= pre_abort_i;
-    end
-  end
-
   // REFUSED SLOTS
   // Cycles a slot has stayed RECEIVING since its symbol's prefetch
   logic [DL_SLOTS-1:0]      fetched_q;
@@ -138,6 +118,32 @@ module playout_checker
   assign release_receiving = release_i && (release_slot_i < 2'(DL_SLOTS))
                              && slot_state_i[release_slot_i] == SLOT_RECEIVING;
 
+  // K comes from the prefetch snapshot alone
+  logic unused_playout_cfg;
+  assign unused_playout_cfg = ^ev_playout_i.cfg;
+
+`ifdef FORMAL
+  // PREVIOUS CYCLE
+  // The concurrent forms below use |=> and $past instead
+  logic beat_open_q;  // a beat that was not the last left
+  logic abandon_open_q;  // and the step came in its cycle
+  logic abandon_q;
+  logic abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open_q    <= 1'b0;
+      abandon_open_q <= 1'b0;
+      abandon_q      <= 1'b0;
+      abort_q        <= 1'b0;
+    end else begin
+      beat_open_q    <= pre_valid_i && !pre_last_i;
+      abandon_open_q <= pre_valid_i && !pre_last_i && ev_abandon_i;
+      abandon_q      <= ev_abandon_i;
+      abort_q        <= pre_abort_i;
+    end
+  end
+
   logic first_on_instant;
   logic first_only_there;
   logic kth_is_last;
@@ -175,7 +181,6 @@ module playout_checker
   assign refusal_counted   = ((abandoned_i == 3'd1) == release_receiving)
                              && (abandoned_i == '0 || abandoned_i == 3'd1);
 
-`ifdef FORMAL
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       FirstOnInstant : assert (first_on_instant);
@@ -216,11 +221,15 @@ module playout_checker
               rst_ni)
   `MFH_ASSERT(QuietAfterAbort, pre_abort_i |=> !pre_valid_i, clk_i, rst_ni)
   `MFH_ASSERT(OnePlaying, playing_count <= 2'd1, clk_i, rst_ni)
-  `MFH_ASSERT(ReadPlayingSlot, read_playing, clk_i, rst_ni)
-  `MFH_ASSERT(AdvanceReceiving, advance_receiving, clk_i, rst_ni)
-  `MFH_ASSERT(ReleaseOccupied, release_occupied, clk_i, rst_ni)
+  `MFH_ASSERT(ReadPlayingSlot, rd_valid_i |-> rd_slot_i < 2'(DL_SLOTS)
+                               && slot_state_i[rd_slot_i] == SLOT_PLAYING, clk_i, rst_ni)
+  `MFH_ASSERT(AdvanceReceiving, advance_i |-> advance_slot_i < 2'(DL_SLOTS)
+                                && slot_state_i[advance_slot_i] == SLOT_RECEIVING, clk_i, rst_ni)
+  `MFH_ASSERT(ReleaseOccupied, release_i |-> release_slot_i < 2'(DL_SLOTS)
+              && slot_state_i[release_slot_i] inside {SLOT_RECEIVING, SLOT_PLAYING}, clk_i, rst_ni)
   `MFH_ASSERT(RefusedSlotReturned, refused_returned, clk_i, rst_ni)
-  `MFH_ASSERT(RefusalCounted, refusal_counted, clk_i, rst_ni)
+  `MFH_ASSERT(RefusalCounted, abandoned_i inside {3'd0, 3'd1}
+              && (abandoned_i == 3'd1) == release_receiving, clk_i, rst_ni)
 `endif
 
 endmodule

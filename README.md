@@ -122,8 +122,8 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
-| nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | bounded, depth 24 | make formal-ctb |
-| play-out starts on its instant and runs without a gap | proved | bounded, depth 45 | make formal-playout |
+| nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
+| play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun) | make model |
 | lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.7% of 2,260 lines, 98.4% of 634 branches, 102 of 102 cover points | make coverage |
@@ -151,10 +151,11 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   Hold at the fast corner is -42.6 ps there (into the UL bank macros), which
   is left to layout. Paths between units are budgeted only by the shared port
   delays of the unit-by-unit layout.
-- The DL no-loss proof is bounded at depth 24, which does not reach the reuse
-  of a slot after its clear (about 29 cycles at the proof size). An
-  unbounded run with abc pdr did not finish. Slot reuse is covered by
-  simulation only.
+- The proofs leave out the RTL's own assertions, because read_slang defines
+  `SYNTHESIS` and the `MFH_ASSERT` macros are then empty. The DL element
+  proof covers the DL buffer only, at 4 banks, and the play-out proof covers
+  one-PRB symbols with read ports that never stall. The UL buffer's element
+  checker runs in simulation only (`doc/results.rst`, Formal proofs).
 - The drain rule of the configuration check (code 10) counts one section per
   stream covering its PRBs once, because descriptors arrive at run time and
   the check sees only the registers. Every further section of a stream adds
@@ -176,7 +177,8 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
 - `.ci/run` took 16 min 47 s on an 8-core machine (`make test` 352 s,
-  `make mutants` 610 s, `make formal` 955 s on two jobs beside the others).
-  It has not been timed on a 2-core machine. There `make test` alone took
-  652 s on an earlier tree, and the two longest proofs (the DL no-loss bound
-  and the play-out bound) need about ten minutes each.
+  `make mutants` 610 s, `make formal` 955 s on two jobs beside the others),
+  and has not been timed again since the proofs became unbounded. `make formal
+  JOBS=1` now takes 9 min 16 s on one core of a loaded machine, with no task
+  over 3.1 minutes (`doc/results.rst`). It has not been timed on a 2-core
+  machine. There `make test` alone took 652 s on an earlier tree.
