@@ -80,7 +80,9 @@ stopping the schedule and for a slot that leaves RECEIVING under traffic.
   states. A held tail counts whether it comes or not.
 - A frame whose slot leaves 1 to 4 cycles after its first beat keeps the
   outcome of checks 1 to 4, and if it reaches the section table it becomes
-  unmatched (U-plane) or a conflict (DL C-plane) and writes nothing.
+  unmatched (U-plane) or a conflict (DL C-plane) and writes nothing. A UL
+  descriptor is decided by the UL model against its context instead, which
+  a step or a stop frees in the cycle before the DL slot leaves.
 - A commit must give the first failing rule of the committed set as its
   ``CHECK_CODE``. When the schedule runs as the check ends, which the bench
   takes to be the case whenever ``ENABLE`` is 1 after the commit's own
@@ -165,11 +167,10 @@ Two rules keep the model independent of the design's internal latencies.
   a symbol's snapshot, so the model switches them in the cycle ``BUSY`` was
   seen falling, which can be several symbols before that boundary.
 - Where the specification leaves a cycle open (when a cleared slot turns
-  FREE within its 16-cycle margin, and whether a UL descriptor whose slot
-  leaves 1 to 4 cycles after its first beat is stored or refused), the tests
-  keep their stimulus out of that range. If a test lands in it anyway, the model reports
-  undecided stimulus and the test fails, so the case is never checked
-  silently against a guess.
+  FREE within its 16-cycle margin, and when a context is freed by a drain),
+  the tests keep their stimulus out of that range. If a test lands in it
+  anyway, the model reports undecided stimulus and the test fails, so the
+  case is never checked silently against a guess.
 
 The bench checks:
 
@@ -564,6 +565,13 @@ counterexamples.
        (decided in the free cycle, a conflict), and ``b + 1``, ``b + 2`` and
        ``b + 10`` (conflicts). Twice, then later traffic drains.
      - concurrent requests, UL descriptors
+   * - ``top_ul_descriptor_at_step``
+     - A time step in cycle ``A`` frees the UL contexts in ``A - 1``. UL
+       descriptors of the symbol in its window come at ``A - 5`` (stored,
+       then late at the step), ``A - 4`` (decided in the free cycle, a
+       conflict) and ``A - 1`` (a conflict). Traffic after the hold-off
+       drains.
+     - concurrent requests, UL descriptors, time step
    * - ``top_ul_expiry_window_changeover``
      - With DL and UL traffic in every symbol, two commits shorten
        ``PLAYOUT_ADVANCE`` and ``RX_EARLY`` and raise the UL deadlines to
@@ -682,8 +690,9 @@ master, the bench fails the test if the request misses it.
    * - UL descriptor for a drained symbol, or decided as its context is
        freed
      - ``top_ul_no_context``, ``top_ul_descriptor_at_free``
-     - the free after a repeated first beat. An expiry cannot be landed,
-       because a descriptor after the window close is late
+     - the free after a repeated first beat, and the free by a time step
+       (``top_ul_descriptor_at_step``). An expiry cannot be landed, because
+       a descriptor after the window close is late
    * - UL context expiry and a window open in one cycle
      - ``top_ul_expiry_at_window_open``
      - within one set, where at most three contexts are live and the
@@ -797,8 +806,9 @@ points that no test hit.
    * - ``ul_descriptor_conflict``, ``ul_descriptor_without_context``,
        ``ul_descriptor_while_pending``
      - ``top_ul_no_context``
-   * - ``ul_descriptor_at_free``, ``ul_descriptor_before_free``
-     - ``top_ul_descriptor_at_free``
+   * - ``ul_descriptor_at_free``, ``ul_descriptor_before_free``,
+       ``ul_descriptor_at_abandon``
+     - ``top_ul_descriptor_at_free``, ``top_ul_descriptor_at_step``
    * - ``ul_pacer_checked``, a start checked against the model's bucket
      - the UL tests with ``m_axis_tready_i`` high
    * - ``ul_comb_beat_after_reset``, ``ul_tready_stall``
@@ -821,9 +831,7 @@ The UL tests leave out these cases:
 - egress sequence wrap (65,536 frames of one stream)
 
 At the top level we also leave out counter saturation (2^32 events), which
-the register unit tests cover. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
-is not sent, because the specification gives that outcome for DL frames
-only, and the model reports it as undecided.
+the register unit tests cover.
 
 Unit benches
 ------------

@@ -603,6 +603,43 @@ task t_ul_descriptor_at_free();
   expect_counter(C_UL_LATE, 0);
 endtask
 
+// UL descriptors around a time step in cycle A, which frees every UL context
+// in A - 1. The one at A - 5 is decided before the free, stored and then
+// counted late. Those at A - 4 and A - 1 are decided after it, while the DL
+// slot leaves RECEIVING 4 and 1 cycles after their beats, and are conflicts.
+task t_ul_descriptor_at_step();
+  tb_cfg c;
+  tb_sym s, n2;
+  int a;
+  c = ul_cfg(16, 4, 8000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  a = cycle_at(s.w_ns) + 100;
+  descriptor_at(3, 0, s, 0, 0, 16, a - 5);
+  descriptor_at(3, 1, s, 16, 0, 16, a - 4);
+  descriptor_at(3, 2, s, 32, 0, 16, a - 1);
+  n2 = sym(s.q + 40, 3);
+  wait_cycle(a - int'(TIME_LATENCY) - 2);
+  timeline_step(a - int'(TIME_LATENCY), n2.w_ns - HOLDOFF_NS - 2);
+  wait_cycles(100);
+  expect_counter(C_RX_CONFLICT, 2);
+  expect_counter(C_RX_ACCEPT_C, 1);
+  expect_counter(C_UL_LATE, 1);
+  s = n2;
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  ul_describe_all(s, 4);
+  comb_send(s, cycle_at(s.s_ns) + 8);
+  ul_wait_done(s);
+  read_counters();
+  expect_counter(C_RX_CONFLICT, 2);
+  expect_counter(C_RX_ACCEPT_C, 1 + 4);
+  expect_counter(C_UL_LATE, 1);
+  expect_counter(C_UL_PACKETS, 4);
+  expect_counter(C_TIME_STEPS, 1);
+endtask
+
 // Sets that shorten PLAYOUT_ADVANCE and RX_EARLY and lengthen the UL
 // deadlines as far as check 9 allows on their own. Against the active set an
 // expiry would come at or less than 10 ns before the window open four symbols
@@ -873,6 +910,7 @@ task run_concurrent_test(string name);
     "top_ul_expiry_at_start": t_ul_expiry_at_start();
     "top_ul_overrun_at_start": t_ul_overrun_at_start();
     "top_ul_descriptor_at_free": t_ul_descriptor_at_free();
+    "top_ul_descriptor_at_step": t_ul_descriptor_at_step();
     "top_ul_expiry_window_changeover": t_ul_changeover_refused();
     "top_ul_expiry_before_window_changeover": t_ul_changeover_expiry(11);
     "top_ul_expiry_at_window_open": t_ul_expiry_at_window_open();

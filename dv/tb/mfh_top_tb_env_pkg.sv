@@ -729,6 +729,7 @@ package mfh_top_tb_env_pkg;
         "ul_descriptor_without_context",
         "ul_descriptor_at_free",
         "ul_descriptor_before_free",
+        "ul_descriptor_at_abandon",
         "ul_comb_beat_after_reset",
         "ul_tready_stall",
         "ul_pacer_checked",

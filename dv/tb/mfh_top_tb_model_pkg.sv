@@ -529,9 +529,10 @@ package mfh_top_tb_model_pkg;
     function mfh_rx_outcome_e cut_outcome(int c, logic [7:0] msg, int first);
       if (msg == MSG_DL_UPLANE) return RX_UNMATCHED;
       if (msg == MSG_DL_CPLANE) return RX_CONFLICT;
-      undecided(c, $sformatf(
-                "UL descriptor of cycle %0d meets an abandon %0d cycles later", first, c - first));
-      return RX_CONFLICT;
+      // The UL model decides a UL descriptor against its context, which an
+      // abandon frees in the cycle before the DL slot leaves.
+      hit("ul_descriptor_at_abandon");
+      return RX_ACCEPT_C;
     endfunction
 
     function void drop_rows(int packet);
@@ -907,8 +908,8 @@ package mfh_top_tb_model_pkg;
         length_bad = length_bad && fr_header_ok && fr_hdr.msg == MSG_DL_UPLANE;
         accepted   = (fr_outcome == RX_ACCEPT_U);
         if (length_bad) fr_outcome = RX_MALFORMED;
-        // The UL model reads a UL descriptor's count in this cycle, so it is not
-        // deferred. An abandon that meets its lookup is left undecided.
+        // The UL model takes a UL descriptor's count from this cycle, so it is
+        // not deferred here.
         if (fr_table_sym != null && fr_hdr.msg == MSG_UL_CPLANE) begin
           tb_outcome o = new();
           o.first = fr_first;
