@@ -644,3 +644,85 @@ design in the way the top-level model is.
      - ``make test-egress``
      - 16
      - pass
+
+Gate-level run
+--------------
+
+``make gls`` runs one top-level case on the synthesized netlist, started from
+X, in Icarus Verilog. The netlist is the one that ``make synth-units`` writes
+at ``MAX_PRB_P = 64`` (``1_2_yosys.v``, which the flow reads into
+``1_synth.odb``, about 257,000 cells), so that synthesis must have been run
+first. The cells are simulated with the ASAP7 RVT models and ``empty.v`` from
+the platform in ``FLOW_HOME``, and the two RAM macros with our own models in
+``dv/gls/fakeram_models.v``. The run is outside CI.
+
+The RAM models follow the Liberty of ``fakeram7_2048x39`` and
+``fakeram7_256x32``: single port, no write mask, read data updated at the
+rising clock and held while ``ce_in`` is low. Their contents start as X. The
+Liberty does not say what ``rd_out`` shows after a write, so the models drive
+X there, and an unknown enable or address corrupts the words it could have
+written.
+
+The testbench (``dv/gls/mfh_gls_tb.sv``) is a plain directed bench, because
+Icarus takes little of the class-based top-level bench. It has a time source,
+an APB master, a MAC source and a precoder sink of its own, and it works out
+every expected value from ``interface.rst``. The case is
+``gls_dl_symbol``:
+
+- Every input, flop and RAM word starts as X. ``rst_ni`` is asserted while
+  the inputs are still X, the inputs go idle four cycles later, and reset is
+  released after twelve cycles in all.
+- Through APB we read ``ID``, set ``IRQ_ENABLE``, write 2 layers by 2 PRBs
+  and ``RX_EARLY = 3,000`` ns, and commit. ``CHECK_CODE``, the active
+  ``CARRIER`` and ``RX_EARLY``, ``IRQ_STATUS.APPLIED`` and ``irq_o`` are
+  checked, and ``irq_o`` must drop when the bit is cleared.
+- ``CTRL.ENABLE`` is written in cycle 1,000 at a block time near 1,000 s,
+  placed so that the first scheduled window opens 150 ns after the
+  11,000 ns hold-off.
+- 50 ns into that window the MAC sends, back to back, DL C-plane descriptors
+  for layer 0 over PRBs 0 and 1 and for layer 1 over PRB 1, then their two
+  U-plane packets.
+
+The bench checks:
+
+- in every cycle from the release of ``rst_ni``, that no control output is
+  X or Z: ``pre_valid_o``, ``pre_first_o``, ``pre_last_o``,
+  ``pre_abort_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``,
+  ``m_axis_tuser_o``, ``s_axis_tready_o``, ``comb_ready_o``, ``pready_o``,
+  ``pslverr_o`` and ``irq_o``
+- the port values in the last cycle of reset, and ``s_axis_tready_o``,
+  ``comb_ready_o`` and ``pready_o`` high from the first cycle after reset
+- every cycle of the precoder port: the first beat on the cycle of the
+  play-out instant, 24 beats with ``first``, ``last`` and the symbol number,
+  layer 0 in lane 0 on every RE, layer 1 in lane 1 on REs 12 to 23 only, and
+  zero everywhere else. Outside the symbol the port must be idle and zero,
+  and ``m_axis_tvalid_o`` must stay low throughout
+- ``PSLVERR`` on every transfer, ``STATUS`` after the enable and at the end,
+  and all 21 counters after the symbol (``RX_FRAMES`` 4, ``RX_ACCEPT_U`` 2,
+  ``RX_ACCEPT_C`` 2, ``DL_PLAYED`` 1, the others 0)
+
+A cycle watchdog at 9,000 cycles ends a hung run as a failure, and a run
+that ends without its ``PASS`` or ``FAIL`` line fails. ``make gls`` fails
+as well when the netlist, a RAM model or a cell model is missing or the
+netlist does not build. ``make gls-rtl`` runs the same bench on the RTL in
+Verilator. It is two-state, so it only serves to debug the bench, and the
+unknown checks mean something only in the gate-level run.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - run
+     - result
+     - time
+   * - ``make gls``, ``gls_dl_symbol`` on the 64-PRB netlist
+     - pass, control outputs known from the release of reset, 24 of 24 beats
+     - 1,127 s, 69 s of it to build, 2.9 GB
+   * - ``make gls-rtl``, the same bench on the RTL
+     - pass
+     - under 2 min with the Verilator build
+
+The run leaves out the uplink. The combiner is held idle and no UL frame is
+sent, so the transmit port is checked only while it is idle. It is a
+zero-delay run of the netlist before placement, without clock tree, hold
+buffers or SDF timing, and Icarus ignores the timing checks of the cell
+models.

@@ -1,4 +1,3 @@
-// Simulation models of the ASAP7 fakeram macros for the gate-level run.
 `timescale 1ns / 1ps
 
 // The Liberty gives read data only as an arc from the rising clock, so a read

@@ -431,7 +431,15 @@ module mfh_gls_tb;
     end
   end
 
-  // WATCHDOG
+  // PROGRESS AND WATCHDOG
+  // Lines are flushed because a gate-level run can take most of an hour.
+  always @(posedge clk) begin
+    if (cycle % 500 == 0) begin
+      $display("cycle %0d, %0d errors", cycle, errors);
+      $fflush;
+    end
+  end
+
   always @(posedge clk) begin
     if (!finished && cycle >= WATCHDOG_CYCLES) begin
       $display("ERROR cycle %0d: watchdog, the test did not finish", cycle);
