@@ -665,23 +665,25 @@ written.
 
 The testbench (``dv/gls/mfh_gls_tb.sv``) is a plain directed bench, because
 Icarus takes little of the class-based top-level bench. It has a time source,
-an APB master, a MAC source and a precoder sink of its own, and it works out
-every expected value from ``interface.rst``. The case is
-``gls_dl_symbol``:
+an APB master, a MAC source and sink, a combiner and a precoder sink of its
+own, and it works out every expected value from ``interface.rst``. The case
+is ``gls_one_symbol``:
 
 - Every input, flop and RAM word starts as X. ``rst_ni`` is asserted while
   the inputs are still X, the inputs go idle four cycles later, and reset is
   released after twelve cycles in all.
-- Through APB we read ``ID``, set ``IRQ_ENABLE``, write 2 layers by 2 PRBs
-  and ``RX_EARLY = 3,000`` ns, and commit. ``CHECK_CODE``, the active
-  ``CARRIER`` and ``RX_EARLY``, ``IRQ_STATUS.APPLIED`` and ``irq_o`` are
-  checked, and ``irq_o`` must drop when the bit is cleared.
+- Through APB we read ``ID``, set ``IRQ_ENABLE``, write 2 layers by 2 PRBs,
+  ``PLAYOUT_ADVANCE = 1,000`` ns, ``RX_EARLY = 3,000`` ns and the two MAC
+  addresses, and commit. ``CHECK_CODE``, the active ``CARRIER``,
+  ``PLAYOUT_ADVANCE`` and ``RX_EARLY``, ``IRQ_STATUS.APPLIED`` and ``irq_o``
+  are checked, and ``irq_o`` must drop when the bit is cleared.
 - ``CTRL.ENABLE`` is written in cycle 1,000 at a block time near 1,000 s,
   placed so that the first scheduled window opens 150 ns after the
   11,000 ns hold-off.
 - 50 ns into that window the MAC sends, back to back, DL C-plane descriptors
-  for layer 0 over PRBs 0 and 1 and for layer 1 over PRB 1, then their two
-  U-plane packets.
+  for layer 0 over PRBs 0 and 1 and for layer 1 over PRB 1, their two
+  U-plane packets, and a UL C-plane descriptor for layer 1 over PRB 1. The
+  combiner then sends the symbol's 24 columns.
 
 The bench checks:
 
@@ -695,11 +697,17 @@ The bench checks:
 - every cycle of the precoder port: the first beat on the cycle of the
   play-out instant, 24 beats with ``first``, ``last`` and the symbol number,
   layer 0 in lane 0 on every RE, layer 1 in lane 1 on REs 12 to 23 only, and
-  zero everywhere else. Outside the symbol the port must be idle and zero,
-  and ``m_axis_tvalid_o`` must stay low throughout
+  zero everywhere else. Outside the symbol the port must be idle and zero
+- the one UL frame on the transmit port: its two beats with the header
+  (MAC addresses, EtherType, type 0x04, stream, symbol, section, PRBs,
+  sequence 0), layer 1's REs 12 to 23 in their lanes, zero elsewhere,
+  ``tkeep``, ``tlast`` and no ``tuser``. Its first beat may not come before
+  8 cycles after ``S(n)`` is reached, and its last beat must leave by the
+  deadline. No other beat may appear
 - ``PSLVERR`` on every transfer, ``STATUS`` after the enable and at the end,
-  and all 21 counters after the symbol (``RX_FRAMES`` 4, ``RX_ACCEPT_U`` 2,
-  ``RX_ACCEPT_C`` 2, ``DL_PLAYED`` 1, the others 0)
+  and all 21 counters after both frames (``RX_FRAMES`` 5, ``RX_ACCEPT_U`` 2,
+  ``RX_ACCEPT_C`` 3, ``DL_PLAYED`` 1, ``UL_PACKETS`` 1, ``UL_BYTES`` 80, the
+  others 0)
 
 A cycle watchdog at 9,000 cycles ends a hung run as a failure, and a run
 that ends without its ``PASS`` or ``FAIL`` line fails. ``make gls`` fails
@@ -714,15 +722,17 @@ unknown checks mean something only in the gate-level run.
    * - run
      - result
      - time
-   * - ``make gls``, ``gls_dl_symbol`` on the 64-PRB netlist
-     - pass, control outputs known from the release of reset, 24 of 24 beats
-     - 1,127 s, 69 s of it to build, 2.9 GB
+   * - ``make gls``, ``gls_one_symbol`` on the 64-PRB netlist
+     - pass, control outputs known from the release of reset, 24 of 24
+       precoder beats and 2 of 2 UL beats as expected
+     - 1,140 s, 54 s of it to build, 2.9 GB, on the shared 8-core machine
    * - ``make gls-rtl``, the same bench on the RTL
      - pass
      - under 2 min with the Verilator build
 
-The run leaves out the uplink. The combiner is held idle and no UL frame is
-sent, so the transmit port is checked only while it is idle. It is a
+The run is short on purpose. It plays one symbol at 2 layers and 2 PRBs and
+sends one UL packet, so it says little about larger carriers, backpressure,
+time steps or resets under traffic, which the RTL tests cover. It is a
 zero-delay run of the netlist before placement, without clock tree, hold
 buffers or SDF timing, and Icarus ignores the timing checks of the cell
 models.

@@ -8,7 +8,7 @@ GLS_TB       := $(GLS_DIR)/mfh_gls_tb.sv
 GLS_MODELS   := $(GLS_DIR)/fakeram_models.v
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS    := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(wildcard $(GLS_CELL_DIR)/empty.v)
-GLS_TEST     := gls_dl_symbol
+GLS_TEST     := gls_one_symbol
 
 # The netlist that the flow reads into 1_synth.odb. UNITS_WORK comes from syn/syn.mk,
 # so the path is only expanded in recipes.

@@ -2,13 +2,13 @@
 module mfh_gls_tb;
 
   // SETUP
-  localparam TEST_NAME = "gls_dl_symbol";
+  localparam TEST_NAME = "gls_one_symbol";
   localparam LAYERS = 2;
   localparam PRBS = 2;
   localparam K = 12 * PRBS;
   localparam RX_EARLY = 3000;
   localparam RX_LATE = 2000;
-  localparam PLAYOUT_ADVANCE = 15000;
+  localparam PLAYOUT_ADVANCE = 1000;
   localparam SLOT_PERIOD = 500000;
   localparam HOLDOFF = 11000;  // first window after an enable, ns
   localparam ENABLE_CYCLE = 1000;
@@ -16,6 +16,16 @@ module mfh_gls_tb;
   localparam RESET_CYCLES = 12;
   localparam SECTIONS = 2;
   localparam MAX_ERRORS = 20;
+  localparam UL_STREAM = 1;
+  localparam UL_SECTION = 8'h22;
+  localparam UL_START = 1;
+  localparam UL_COUNT = 1;
+  localparam UL_BYTES = 32 + 48 * UL_COUNT;
+  localparam UL_BEATS = (UL_BYTES + 63) / 64;
+  localparam UL_START_LAT = 8;
+  localparam UL_DEADLINE = 50000;
+  localparam [47:0] MAC_DA = 48'h02_11_22_33_44_55;
+  localparam [47:0] MAC_SA = 48'h02_66_77_88_99_AA;
 
   // The run starts near 1,000 s so that slot and symbol numbers are large, and
   // is placed so that the first scheduled window opens 150 ns after the holdoff.
@@ -397,7 +407,6 @@ module mfh_gls_tb;
     reg [511:0] expected_beat;
     reg in_symbol;
     if (checking && cycle >= first_cycle_after_reset) begin
-      if (m_axis_tvalid_o !== 1'b0) log_error("m_axis_tvalid_o set with no UL traffic");
       in_symbol = play_known && cycle >= play_cycle && cycle < play_cycle + K;
       if (!in_symbol) begin
         if (pre_valid_o !== 1'b0 || pre_first_o !== 1'b0 || pre_last_o !== 1'b0 ||
@@ -431,6 +440,77 @@ module mfh_gls_tb;
     end
   end
 
+  // MAC TRANSMIT SINK
+  // One UL frame is expected, with m_axis_tready_i high throughout.
+  reg [63:0] ul_start;
+  reg        ul_known;
+  integer    ul_beats_seen;
+
+  function [31:0] ul_iq(input [3:0] lane, input [15:0] k);
+    ul_iq = {4'h3, lane, k[7:0], 4'hC, lane, k[7:0] ^ 8'h5A};
+  endfunction
+
+  function [7:0] ul_header_byte(input integer index);
+    begin
+      ul_header_byte = 8'h00;
+      if (index < 6) ul_header_byte = MAC_DA[8*(5-index)+:8];
+      else if (index < 12) ul_header_byte = MAC_SA[8*(11-index)+:8];
+      else if (index == 12) ul_header_byte = 8'h88;
+      else if (index == 13) ul_header_byte = 8'hB5;
+      else if (index == 14) ul_header_byte = 8'h04;
+      else if (index == 15) ul_header_byte = UL_STREAM;
+      else if (index == 16) ul_header_byte = play_symbol[15:8];
+      else if (index == 17) ul_header_byte = play_symbol[7:0];
+      else if (index == 18) ul_header_byte = UL_SECTION;
+      else if (index == 21) ul_header_byte = UL_START;
+      else if (index == 23) ul_header_byte = UL_COUNT;
+    end
+  endfunction
+
+  always @(negedge clk) begin : transmit_sink
+    integer lane;
+    integer lane_byte;
+    integer k;
+    reg [511:0] expected_data;
+    reg [63:0] expected_keep;
+    if (checking && cycle >= first_cycle_after_reset && m_axis_tvalid_o === 1'b1) begin
+      if (!ul_known || ul_beats_seen >= UL_BEATS) begin
+        log_error("UL beat outside the expected frame");
+      end else begin
+        if (ul_beats_seen == 0 && cycle < first_cycle_at(ul_start) + UL_START_LAT) begin
+          log_error("UL frame offered before S(n) + UL_TX_OPEN plus the start latency");
+        end
+        if (ul_beats_seen == UL_BEATS - 1 && block_time(cycle) > ul_start + UL_DEADLINE) begin
+          log_error("UL frame ended after its deadline");
+        end
+        for (lane = 0; lane < 16; lane = lane + 1) begin
+          k = 12 * UL_START - 8 + 16 * ul_beats_seen + lane;
+          if (ul_beats_seen == 0 && lane < 8) begin
+            for (lane_byte = 0; lane_byte < 4; lane_byte = lane_byte + 1) begin
+              expected_data[32*lane+8*lane_byte+:8] = ul_header_byte(4 * lane + lane_byte);
+            end
+          end else if (k >= 12 * UL_START && k < 12 * (UL_START + UL_COUNT)) begin
+            expected_data[32*lane+:32] = ul_iq(UL_STREAM, k);
+          end else begin
+            expected_data[32*lane+:32] = 32'h0;
+          end
+        end
+        for (lane_byte = 0; lane_byte < 64; lane_byte = lane_byte + 1) begin
+          expected_keep[lane_byte] = 64 * ul_beats_seen + lane_byte < UL_BYTES;
+        end
+        if (m_axis_tdata_o !== expected_data || m_axis_tkeep_o !== expected_keep ||
+            m_axis_tlast_o !== (ul_beats_seen == UL_BEATS - 1) || m_axis_tuser_o !== 1'b0) begin
+          $display("ERROR cycle %0d: UL beat %0d data %h keep %h last %b user %b", cycle,
+                   ul_beats_seen, m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o);
+          $display("ERROR cycle %0d: expected data %h keep %h", cycle, expected_data,
+                   expected_keep);
+          errors = errors + 1;
+        end
+        ul_beats_seen = ul_beats_seen + 1;
+      end
+    end
+  end
+
   // PROGRESS AND WATCHDOG
   // Lines are flushed because a gate-level run can take most of an hour.
   always @(posedge clk) begin
@@ -449,8 +529,8 @@ module mfh_gls_tb;
   end
 
   // TEST
-  // Counters expected after the symbol: RX_FRAMES 4, RX_ACCEPT_U 2, RX_ACCEPT_C 2,
-  // DL_PLAYED 1, all others 0.
+  // Counters expected after the symbol: RX_FRAMES 5, RX_ACCEPT_U 2, RX_ACCEPT_C 3,
+  // DL_PLAYED 1, UL_PACKETS 1, UL_BYTES 80, all others 0.
   reg [31:0] expected_counter[0:20];
 
   initial begin : test
@@ -465,6 +545,8 @@ module mfh_gls_tb;
     integer index;
     integer counter;
     integer section;
+    integer column;
+    integer lane;
 
     errors = 0;
     unknown_cycles = 0;
@@ -474,6 +556,9 @@ module mfh_gls_tb;
     play_cycle = 0;
     play_symbol = 0;
     beats_checked = 0;
+    ul_known = 1'b0;
+    ul_start = 0;
+    ul_beats_seen = 0;
     time_running = 1'b0;
     first_cycle_after_reset = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -503,10 +588,12 @@ module mfh_gls_tb;
     sect_count[1] = 16'd1;
 
     for (counter = 0; counter < 21; counter = counter + 1) expected_counter[counter] = 0;
-    expected_counter[0] = 4;
+    expected_counter[0] = 5;
     expected_counter[1] = 2;
-    expected_counter[2] = 2;
+    expected_counter[2] = 3;
     expected_counter[13] = 1;
+    expected_counter[18] = 1;
+    expected_counter[19] = UL_BYTES;
 
     start = BASE_SLOT * SLOT_PERIOD + sym_offset[BASE_INDEX];
     time_zero = start - PLAYOUT_ADVANCE - RX_EARLY - HOLDOFF - 150 -
@@ -553,7 +640,12 @@ module mfh_gls_tb;
     apb_expect(12'h000, 32'h4D46_4801, 32'hFFFF_FFFF);
     apb_write(12'h014, 32'h0000_003F);
     apb_write(12'h100, (LAYERS << 16) | PRBS);
+    apb_write(12'h108, PLAYOUT_ADVANCE);
     apb_write(12'h10C, RX_EARLY);
+    apb_write(12'h120, MAC_DA[31:0]);
+    apb_write(12'h124, MAC_DA[47:32]);
+    apb_write(12'h128, MAC_SA[31:0]);
+    apb_write(12'h12C, MAC_SA[47:32]);
     apb_write(12'h004, 32'h0000_0002);
     apb_read(12'h008, data);
     while (data[1] !== 1'b0) begin
@@ -566,6 +658,7 @@ module mfh_gls_tb;
     end
     apb_expect(12'h018, 32'h0, 32'hFFFF_FFFF);
     apb_expect(12'h200, (LAYERS << 16) | PRBS, 32'hFFFF_FFFF);
+    apb_expect(12'h208, PLAYOUT_ADVANCE, 32'hFFFF_FFFF);
     apb_expect(12'h20C, RX_EARLY, 32'hFFFF_FFFF);
     apb_expect(12'h010, 32'h1, 32'h3);
     @(negedge clk);
@@ -602,6 +695,8 @@ module mfh_gls_tb;
     play_symbol = (14 * slot + index) & 16'hFFFF;
     play_cycle = first_cycle_at(playout);
     play_known = 1'b1;
+    ul_start = start;
+    ul_known = 1'b1;
     $display("symbol 0x%04h (slot %0d, index %0d): window cycles %0d to %0d, play-out cycle %0d",
              play_symbol, slot, index, first_cycle_at(window_open), first_cycle_at(window_close),
              play_cycle);
@@ -619,11 +714,28 @@ module mfh_gls_tb;
       build_u_plane(section, play_symbol, 16'h0A00 + section);
       send_frame;
     end
+    build_header(8'h03, UL_STREAM, play_symbol, UL_SECTION, UL_START, UL_COUNT, 16'h0C00);
+    frame_length = 60;
+    send_frame;
     mac_idle;
     if (cycle >= first_cycle_at(window_close)) log_error("frames sent after the window closed");
 
-    // PLAY-OUT AND COUNTERS
-    while (cycle < play_cycle + K + 8) next_cycle;
+    // COMBINER
+    for (column = 0; column < K; column = column + 1) begin
+      comb_valid_i  = 1'b1;
+      comb_first_i  = (column == 0);
+      comb_symbol_i = play_symbol;
+      for (lane = 0; lane < 16; lane = lane + 1) comb_data_i[32*lane+:32] = ul_iq(lane, column);
+      next_cycle;
+    end
+    comb_valid_i  = 1'b0;
+    comb_first_i  = 1'b0;
+    comb_symbol_i = 16'h0;
+    comb_data_i   = 512'h0;
+
+    // PLAY-OUT, UL FRAME AND COUNTERS
+    while (cycle < play_cycle + K + 8 || ul_beats_seen < UL_BEATS) next_cycle;
+    repeat (8) next_cycle;
     for (counter = 0; counter < 21; counter = counter + 1) begin
       apb_expect(12'h300 + 4 * counter, expected_counter[counter], 32'hFFFF_FFFF);
     end
@@ -634,11 +746,16 @@ module mfh_gls_tb;
       $display("ERROR: %0d precoder beats checked, expected %0d", beats_checked, K);
       errors = errors + 1;
     end
+    if (ul_beats_seen != UL_BEATS) begin
+      $display("ERROR: %0d UL beats seen, expected %0d", ul_beats_seen, UL_BEATS);
+      errors = errors + 1;
+    end
     repeat (4) next_cycle;
     finished = 1'b1;
     if (errors == 0) begin
-      $display("PASS %0s %0d cycles, %0d beats checked, control outputs known from cycle %0d",
-               TEST_NAME, cycle, beats_checked, first_cycle_after_reset - 2);
+      $display(
+          "PASS %0s %0d cycles, %0d precoder and %0d UL beats checked, control outputs known from cycle %0d",
+          TEST_NAME, cycle, beats_checked, ul_beats_seen, first_cycle_after_reset - 2);
     end else begin
       $display("FAIL %0s %0d errors, %0d cycles with an unknown control output", TEST_NAME,
                errors, unknown_cycles);
