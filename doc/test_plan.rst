@@ -711,8 +711,8 @@ The bench checks:
 
 A cycle watchdog at 9,000 cycles ends a hung run as a failure, and a run
 that ends without its ``PASS`` or ``FAIL`` line fails. ``make gls`` fails
-as well when the netlist, a RAM model or a cell model is missing or the
-netlist does not build. ``make gls-rtl`` runs the same bench on the RTL in
+as well when the netlist, a RAM model or a cell model is missing, when the
+netlist is older than a file in ``rtl/``, or when it does not build. ``make gls-rtl`` runs the same bench on the RTL in
 Verilator. It is two-state, so it only serves to debug the bench, and the
 unknown checks mean something only in the gate-level run.
 

@@ -25,6 +25,8 @@ gls:
 	@for file in $(GLS_NETLIST) $(GLS_MODELS) $(GLS_TB) $(GLS_CELL_DIR)/empty.v; do \
 	  [ -f $$file ] || { echo "FAIL $(GLS_TEST) missing $$file (run make synth-units for the netlist)"; exit 1; }; \
 	done
+	@stale=$$(find rtl -newer $(GLS_NETLIST) -name '*.sv*' | head -3 | tr '\n' ' '); [ -z "$$stale" ] || \
+	  { echo "FAIL $(GLS_TEST) netlist older than $$stale (run make synth-units again)"; exit 1; }
 	@[ $(words $(GLS_CELLS)) -eq 6 ] || { echo "FAIL $(GLS_TEST) expected five RVT cell models and empty.v in $(GLS_CELL_DIR)"; exit 1; }
 	@start=$$(date +%s); \
 	iverilog -g2012 -DGLS -s mfh_gls_tb -o $(GLS_BUILD)/gls.vvp $(GLS_TB) $(GLS_MODELS) \
