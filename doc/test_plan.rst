@@ -828,6 +828,16 @@ The UL tests leave out these cases:
   enough to fill it
 - the exact cycle a context is freed by drain or a late drop. The model
   reports a descriptor or a fifth context that depends on it as undecided
+- an expiry delayed by other frees that fall due in the same cycle. The
+  specification allows up to four cycles (12.5 ns), more than the 10 ns
+  margin of checks 9 and 14, so at that margin a delayed free could still
+  meet the window open four symbols later. No test makes several frees fall
+  due together, and the model only widens the start rule by four cycles
+  when another context is freed within five cycles
+- a UL descriptor decided in the cycle an overrun frees its context. The
+  window of ``n`` must still be open when the combiner starts ``n + 2``,
+  which needs ``RX_EARLY - RX_LATE`` above two symbol periods, and check 8
+  then asks for long symbols
 - egress sequence wrap (65,536 frames of one stream)
 
 At the top level we also leave out counter saturation (2^32 events), which
