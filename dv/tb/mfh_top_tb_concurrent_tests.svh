@@ -723,7 +723,8 @@ endtask
 
 // A commit at the margin of check 14. Contexts allocated under the new set
 // for symbols of the old slot expire early_ns before the window open four
-// symbols later, and that window gets the freed context.
+// symbols later, 3 or 4 cycles at 11 ns, and that window gets the freed
+// context.
 task t_ul_changeover_expiry(int unsigned early_ns);
   tb_cfg a, b;
   tb_sym s, t, first, victim;
@@ -781,8 +782,8 @@ task t_ul_changeover_expiry(int unsigned early_ns);
     w_cycle = cycle_at(victim.w_ns);
     $display("INFO %s context expiry in cycle %0d, window open of symbol %0d in cycle %0d",
              test_name, e_cycle, victim.label, w_cycle);
-    if (e_cycle >= w_cycle - 2)
-      bench_error("the expiry did not land where it was meant to");
+    if (w_cycle - e_cycle < 3 || w_cycle - e_cycle > 4)
+      bench_error("the expiry did not land 11 ns before the window open");
   end
 
   // contexts stay live up to the victim, then every symbol drains
