@@ -41,7 +41,7 @@ PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(filter $(unit),$(PNR_REDUC
 UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
             UNIT_PARAMS="$(PNR_PARAMS_$*)"
 
-.PHONY: synth synth-units pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: synth synth-units synth-paths pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
 
 synth:
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 synth
@@ -78,3 +78,26 @@ pnr:
 	  case " $$failed " in *" $$unit "*) echo "pnr $$unit: FAIL" ;; *) echo "pnr $$unit: pass" ;; esac; \
 	done; \
 	test -z "$$failed"
+
+# PATHS BETWEEN UNITS
+# The layout units stay modules of their own and every gate becomes a
+# fine-grained cell, so that syn/unit_paths.py can follow each port-to-port
+# path of a unit and chain them through the wiring of mfh_top.
+PATHS_WORK := $(CURDIR)/build/paths
+PATHS_CMDS  = read_liberty -lib $(ASAP7_NLDM)/fakeram7_2048x39.lib; \
+              read_liberty -lib $(ASAP7_NLDM)/fakeram7_256x32.lib; \
+              read_slang -DSYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+                -I rtl -f $(RTL_F) --top $(SYN_TOP); \
+              hierarchy -check -top $(SYN_TOP); \
+              select -set units $(addprefix $(SYN_TOP)/c:,$(PNR_UNITS)); \
+              select -assert-count $(words $(PNR_UNITS)) @units; \
+              setattr -mod -set keep_hierarchy 1 @units %M; \
+              proc; flatten; memory; opt -fast; techmap; opt -fast; \
+              write_json $(PATHS_WORK)/units.json
+
+synth-paths:
+	@mkdir -p $(PATHS_WORK)
+	@rm -f $(PATHS_WORK)/units.json
+	TMPDIR=/tmp yosys -q -l $(PATHS_WORK)/yosys.log -p '$(PATHS_CMDS)'
+	python3 syn/unit_paths.py $(PATHS_WORK)/units.json --top $(SYN_TOP) --units $(PNR_UNITS) \
+	  --report $(PATHS_WORK)/unit_paths.rpt
