@@ -1195,7 +1195,12 @@ Uplink unit interfaces
 ----------------------
 
 These internal interfaces are fixed in ``mfh_pkg`` and wired in
-``mfh_top``. They are not visible at the block's ports.
+``mfh_top``. They are not visible at the block's ports. Each signal that one
+of the scheduler, the pacer and the egress sends to another unit comes
+straight from a register, and each signal they take from another unit ends
+in their own registers without reaching an output, so that no path between
+flops crosses more than one unit boundary (``make synth-paths``). A packet's
+start cycle is therefore known to the egress and the pacer one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -1203,36 +1208,55 @@ These internal interfaces are fixed in ``mfh_pkg`` and wired in
    * - from, to
      - signals
      - rule
-   * - timebase, UL contexts
+   * - timebase, UL contexts and UL buffer ring
      - ``ev_dl_open``, ``ev_dl_open_start`` (``S(n)``), ``ev_abandon``
-     - the event is seen in the cycle before the instant, as on the DL
+     - the event is seen in the cycle before the instant, as on the DL. The
+       ring takes ``ev_abandon`` from the timebase directly
    * - ingress, UL contexts
      - ``st_req`` with ``ul`` set, ``st_rsp``
      - answered two cycles after the request, like the DL section table,
        which answers only DL requests
    * - UL contexts, UL buffer ring
-     - alloc, advance, release, abandon
-     - the contexts own every ring request. A slot turns FULL only once its
-       ``K``-th column has reached the banks
+     - alloc, advance, release
+     - the contexts own every ring request except the abandon. A slot turns
+       FULL only once its ``K``-th column has reached the banks
    * - UL contexts, scheduler and egress
      - ``ctx[4]`` (``mfh_ul_ctx_t``), ``pending[4][64]``
      - registered. ``full`` drops no later than the cycle the slot leaves
        FULL. ``pending`` marks entries with a packet not yet started
    * - scheduler, UL contexts
-     - descriptor read (``desc_rd_*``), ``sect_done``, ``busy``
-     - a read is answered in the cycle after it is accepted. ``sect_done``
-       clears the entry when its last packet starts or the section is
-       dropped. A context is drained only while ``busy`` is low
+     - descriptor read (``desc_rd_*``, ``desc_rd_ack``), ``sect_done``,
+       ``busy``
+     - the scheduler holds a read until ``desc_rd_ack``, which comes from a
+       register in the cycle the data is out. The contexts make the read
+       once, in the first cycle without a UL descriptor request.
+       ``sect_done`` comes in the cycle after the last packet of a section
+       starts or the section is dropped, and clears the entry. A section
+       counted at an expiry or an overrun leaves out one whose ``sect_done``
+       comes in the next cycle. The contexts register ``busy`` and drain a
+       context only while the registered bit is low
    * - scheduler, pacer
-     - ``pace_bytes``, ``pace_ok``, ``pace_take``
-     - ``pace_ok`` is combinational on the bytes, ``pace_take`` is the
-       start cycle
+     - ``pace_bytes``, ``pace_level``, ``pace_take``
+     - ``pace_bytes`` is the frame length of the packet offered in the cycle.
+       ``pace_take`` is high in the cycle after its start. ``pace_level`` is
+       the bucket ``b(t)`` of a cycle that follows no start, from a register.
+       The scheduler starts a packet only when ``pace_level + PACER_RATE``
+       holds its charge, and never in the cycle after a start
    * - scheduler, egress
      - ``pkt_valid``, ``pkt_ready``, ``pkt`` (``mfh_ul_pkt_t``)
-     - the handshake cycle is the packet's start. ``pkt_ready`` is high only
-       when the egress can issue the first read in the next cycle
+     - ``pkt_ready`` is a register that is high when a start in its cycle
+       will be taken. The scheduler starts a packet only then, and reports it
+       with ``pkt_valid`` and ``pkt`` in the next cycle, where the egress
+       takes it without a handshake. ``pkt_ready`` is high only when the
+       frame queue and the spare issue register have room, the earlier
+       packets have at most two reads left, and at most ``UL_START_LAT``
+       beats of earlier packets have not been taken at the port
    * - egress, UL buffer
      - row read request and read data
-     - the egress issues every read of a packet, and none once its frame is
-       killed. ``busy[c]`` is high from the start cycle of a packet of
-       context ``c`` until its last read has passed the bank stage
+     - the egress issues the first read of a packet two cycles after its
+       start and the others in order. It sees a kill one cycle after the
+       contexts free the slot, and issues no read after that. A read made in
+       that cycle reaches a released slot and comes back as zero with the
+       discard flag. The scheduler holds ``busy[c]`` from the packet's offer
+       to the cycle its start is reported, and the egress from there until
+       its last read has passed the bank stage

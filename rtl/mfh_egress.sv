@@ -6,9 +6,9 @@ module mfh_egress
     input logic     rst_ni,
     input mfh_cfg_t cfg_active_i,
 
-    // Packets from the scheduler
+    // Packets from the scheduler, reported in the cycle after their start
     input  logic                          pkt_valid_i,
-    output logic                          pkt_ready_o,
+    output logic                          pkt_ready_o,  // a start in this cycle is taken
     input  mfh_ul_pkt_t                   pkt_i,
     input  mfh_ul_ctx_t [UL_CONTEXTS-1:0] ctx_i,
     output logic        [UL_CONTEXTS-1:0] busy_o,
@@ -51,10 +51,9 @@ module mfh_egress
   localparam int unsigned RD_CNT_W = $clog2(RD_CREDITS + 1);
 
   // Output register plus two skid entries. The read side loads a beat only
-  // while fewer than three are held, so the assembly register never stalls.
+  // while fewer than three are held.
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned OCC_W = OUT_CNT_W + 1;  // assembly register plus entries
 
   // A killed frame still walks its remaining beats, one per cycle, and each
   // step becomes a zero beat as late as a read's data would arrive. Frames
@@ -65,6 +64,10 @@ module mfh_egress
   // A packet starts only while at most UL_START_LAT beats wait ahead of it,
   // one per cycle until its own first beat.
   localparam int unsigned AHEAD_W = FRAME_BEATS_W + 3;
+
+  // Reads of earlier packets left when a start is taken. The first read of
+  // a packet comes two cycles after its start.
+  localparam int unsigned READS_BEFORE_FIRST = 2;
 
   localparam int unsigned TAIL_W = $clog2(KEEP_W);  // bytes of a partial last beat
   localparam int unsigned ROW_STEP = LANES;
@@ -88,6 +91,23 @@ module mfh_egress
     end
   end
 
+  // Header fields of the set active in the start cycle
+  logic [47:0] dst_mac_q;
+  logic [47:0] src_mac_q;
+  logic [15:0] ethertype_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_mac_q   <= '0;
+      src_mac_q   <= '0;
+      ethertype_q <= '0;
+    end else begin
+      dst_mac_q   <= cfg_active_i.dst_mac;
+      src_mac_q   <= cfg_active_i.src_mac;
+      ethertype_q <= cfg_active_i.ethertype;
+    end
+  end
+
   // PACKET START
   logic                                       start;
   logic                                       start_live;
@@ -99,7 +119,7 @@ module mfh_egress
   mfh_hdr_t                                   start_hdr;
   logic        [       LAYERS-1:0][SEQ_W-1:0] seq_q;
 
-  assign start = pkt_valid_i && pkt_ready_o;
+  assign start = pkt_valid_i;
   assign start_live     = ctx_full[pkt_i.ctx] && (ctx_slot[pkt_i.ctx] == pkt_i.slot)
                         && (ctx_symbol[pkt_i.ctx] == pkt_i.symbol);
   assign start_payload = FRAME_BYTES_W'(pkt_i.prb_count) * FRAME_BYTES_W'(PRB_BYTES);
@@ -110,9 +130,9 @@ module mfh_egress
 
   always_comb begin
     start_hdr           = '0;
-    start_hdr.dst_mac   = cfg_active_i.dst_mac;
-    start_hdr.src_mac   = cfg_active_i.src_mac;
-    start_hdr.ethertype = cfg_active_i.ethertype;
+    start_hdr.dst_mac   = dst_mac_q;
+    start_hdr.src_mac   = src_mac_q;
+    start_hdr.ethertype = ethertype_q;
     start_hdr.msg       = MSG_UL_UPLANE;
     start_hdr.stream    = 8'(pkt_i.stream);
     start_hdr.symbol    = pkt_i.symbol;
@@ -143,87 +163,126 @@ module mfh_egress
   logic        [  QUEUE_PTR_W-1:0]                    queue_head_q;
   logic        [  QUEUE_PTR_W-1:0]                    queue_tail_q;
   logic        [  QUEUE_CNT_W-1:0]                    queue_count_q;
+  logic        [  QUEUE_CNT_W-1:0]                    queue_count_d;
   logic                                               queue_pop;
 
   // READ ISSUER
-  logic                                               issue_active_q;
-  logic                                               issue_dead_q;  // killed, steps read nothing
-  logic        [     UL_CTX_W-1:0]                    issue_ctx_q;
-  logic        [              1:0]                    issue_slot_q;
-  logic        [        SYM_W-1:0]                    issue_symbol_q;
-  logic        [      LAYER_W-1:0]                    issue_layer_q;
-  logic signed [         KS_W-1:0]                    issue_k_q;
-  logic        [FRAME_BEATS_W-1:0]                    issue_left_q;
-  logic        [  QUEUE_PTR_W-1:0]                    issue_entry_q;
-  logic                                               issue_live;
-  logic                                               issue_kill;
-  logic                                               issue_step;
-  logic                                               issue_last;
-  logic                                               zero_step;
-  logic                                               rd_accept;
-  logic                                               rd_pop;
-  logic        [     RD_CNT_W-1:0]                    rd_outstanding_q;
-  logic        [     RD_CNT_W-1:0]                    rd_outstanding_d;
-  logic                                               rd_credit_q;
-  logic        [        OCC_W-1:0]                    occupancy;
-  logic        [      AHEAD_W-1:0]                    beats_ahead_q;  // started, not assembled
+  // A reported start loads the issuer when it is free. When backpressure has
+  // stalled the reads of the packet before, it waits in one spare register.
+  // The slot is checked against the contexts every cycle, and a kill stops
+  // the reads from the next cycle. The buffer drops a read that reaches a
+  // released slot, and its data then comes back as zero.
+  typedef struct packed {
+    logic                     dead;
+    logic [UL_CTX_W-1:0]      ctx;
+    logic [1:0]               slot;
+    logic [SYM_W-1:0]         symbol;
+    logic [LAYER_W-1:0]       layer;
+    logic signed [KS_W-1:0]   k;
+    logic [FRAME_BEATS_W-1:0] left;
+    logic [QUEUE_PTR_W-1:0]   entry;
+  } issue_t;
 
-  assign issue_live = ctx_full[issue_ctx_q] && (ctx_slot[issue_ctx_q] == issue_slot_q)
-                    && (ctx_symbol[issue_ctx_q] == issue_symbol_q);
-  assign issue_kill = issue_active_q && !issue_dead_q && !issue_live;
-  assign rd_valid_o = issue_active_q && !issue_dead_q && issue_live;
-  assign rd_slot_o = issue_slot_q;
-  assign rd_layer_o = issue_layer_q;
-  assign rd_k_o = issue_k_q;
+  issue_t                     issue_q;
+  issue_t                     wait_q;
+  issue_t                     start_issue;
+  logic                       issue_active_q;
+  logic                       wait_valid_q;
+  logic                       issue_live;
+  logic                       issue_kill;
+  logic                       wait_live;
+  logic                       wait_kill;
+  logic                       issue_step;
+  logic                       issue_last;
+  logic                       issue_free;
+  logic                       load_wait;
+  logic                       load_start;
+  logic                       start_waits;
+  logic                       zero_step;
+  logic                       rd_accept;
+  logic                       rd_pop;
+  logic [     RD_CNT_W-1:0]   rd_outstanding_q;
+  logic [     RD_CNT_W-1:0]   rd_outstanding_d;
+  logic                       rd_credit_q;
+  logic                       wait_valid_d;
+  logic                       issue_active_d;
+  logic [FRAME_BEATS_W-1:0]   issue_left_d;
+
+  always_comb begin
+    start_issue        = '0;
+    start_issue.dead   = !start_live;
+    start_issue.ctx    = pkt_i.ctx;
+    start_issue.slot   = pkt_i.slot;
+    start_issue.symbol = pkt_i.symbol;
+    start_issue.layer  = pkt_i.stream;
+    start_issue.k      = start_k;
+    start_issue.left   = start_beats;
+    start_issue.entry  = queue_tail_q;
+  end
+
+  assign issue_live = ctx_full[issue_q.ctx] && (ctx_slot[issue_q.ctx] == issue_q.slot)
+                    && (ctx_symbol[issue_q.ctx] == issue_q.symbol);
+  assign issue_kill = issue_active_q && !issue_q.dead && !issue_live;
+  assign wait_live = ctx_full[wait_q.ctx] && (ctx_slot[wait_q.ctx] == wait_q.slot)
+                   && (ctx_symbol[wait_q.ctx] == wait_q.symbol);
+  assign wait_kill = wait_valid_q && !wait_q.dead && !wait_live;
+  assign rd_valid_o = issue_active_q && !issue_q.dead;
+  assign rd_slot_o = issue_q.slot;
+  assign rd_layer_o = issue_q.layer;
+  assign rd_k_o = issue_q.k;
   assign rd_accept = rd_valid_o && rd_ready_i;
-  assign zero_step = issue_active_q && (issue_dead_q || !issue_live);
+  assign zero_step = issue_active_q && issue_q.dead;
   assign issue_step = rd_accept || zero_step;
-  assign issue_last = issue_step && (issue_left_q == FRAME_BEATS_W'(1));
+  assign issue_last = issue_step && (issue_q.left == FRAME_BEATS_W'(1));
+  assign issue_free = !issue_active_q || issue_last;
+
+  assign load_wait = wait_valid_q && issue_free;
+  assign load_start = start && issue_free && !wait_valid_q;
+  assign start_waits = start && !load_start;
 
   assign rd_outstanding_d = rd_outstanding_q + RD_CNT_W'(rd_accept) - RD_CNT_W'(rd_pop);
 
-  assign pkt_ready_o = (!issue_active_q || issue_last)
-                     && (queue_count_q != QUEUE_CNT_W'(QUEUE_DEPTH))
-                     && (rd_outstanding_d < RD_CNT_W'(RD_CREDITS))
-                     && (beats_ahead_q + AHEAD_W'(occupancy) <= AHEAD_W'(UL_START_LAT));
+  always_comb begin
+    wait_valid_d = (wait_valid_q && !load_wait) || start_waits;
+    issue_active_d = load_wait || load_start || (issue_active_q && !issue_last);
+    if (load_wait) issue_left_d = wait_q.left;
+    else if (load_start) issue_left_d = start_beats;
+    else if (issue_active_q) issue_left_d = issue_q.left - FRAME_BEATS_W'(issue_step);
+    else issue_left_d = '0;
+    if (!issue_active_d) issue_left_d = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_active_q   <= 1'b0;
-      issue_dead_q     <= 1'b0;
-      issue_ctx_q      <= '0;
-      issue_slot_q     <= '0;
-      issue_symbol_q   <= '0;
-      issue_layer_q    <= '0;
-      issue_k_q        <= '0;
-      issue_left_q     <= '0;
-      issue_entry_q    <= '0;
+      issue_q          <= '0;
+      wait_valid_q     <= 1'b0;
+      wait_q           <= '0;
       rd_outstanding_q <= '0;
       rd_credit_q      <= 1'b0;
     end else begin
       rd_outstanding_q <= rd_outstanding_d;
       rd_credit_q      <= (rd_outstanding_d < RD_CNT_W'(RD_CREDITS));
+      issue_active_q   <= issue_active_d;
+      wait_valid_q     <= wait_valid_d;
 
-      if (start) begin
-        issue_active_q <= 1'b1;
-        issue_dead_q   <= !start_live;
-        issue_ctx_q    <= pkt_i.ctx;
-        issue_slot_q   <= pkt_i.slot;
-        issue_symbol_q <= pkt_i.symbol;
-        issue_layer_q  <= pkt_i.stream;
-        issue_k_q      <= start_k;
-        issue_left_q   <= start_beats;
-        issue_entry_q  <= queue_tail_q;
+      if (start_waits) begin
+        wait_q <= start_issue;
+      end else if (wait_kill) begin
+        wait_q.dead <= 1'b1;
+      end
+
+      if (load_wait) begin
+        issue_q <= wait_q;
+      end else if (load_start) begin
+        issue_q <= start_issue;
       end else begin
-        if (issue_last) begin
-          issue_active_q <= 1'b0;
-        end
         if (issue_kill) begin
-          issue_dead_q <= 1'b1;
+          issue_q.dead <= 1'b1;
         end
         if (issue_step) begin
-          issue_k_q    <= issue_k_q + KS_W'(ROW_STEP);
-          issue_left_q <= issue_left_q - FRAME_BEATS_W'(1);
+          issue_q.k    <= issue_q.k + KS_W'(ROW_STEP);
+          issue_q.left <= issue_q.left - FRAME_BEATS_W'(1);
         end
       end
     end
@@ -248,10 +307,13 @@ module mfh_egress
       queue_count_q <= '0;
     end else begin
       if (rd_accept) begin
-        queue_reads_q[issue_entry_q] <= queue_reads_q[issue_entry_q] + FRAME_BEATS_W'(1);
+        queue_reads_q[issue_q.entry] <= queue_reads_q[issue_q.entry] + FRAME_BEATS_W'(1);
       end
       if ((rd_accept && issue_last) || issue_kill) begin
-        queue_done_q[issue_entry_q] <= 1'b1;
+        queue_done_q[issue_q.entry] <= 1'b1;
+      end
+      if (wait_kill) begin
+        queue_done_q[wait_q.entry] <= 1'b1;
       end
       if (start) begin
         queue_reads_q[queue_tail_q] <= '0;
@@ -261,13 +323,14 @@ module mfh_egress
       if (queue_pop) begin
         queue_head_q <= queue_head_q + QUEUE_PTR_W'(1);
       end
-      queue_count_q <= queue_count_q + QUEUE_CNT_W'(start) - QUEUE_CNT_W'(queue_pop);
+      queue_count_q <= queue_count_d;
     end
   end
 
   // BUSY
   // A context stays busy until its last read has passed the bank stage, two
-  // cycles after the read is accepted.
+  // cycles after the read is accepted. The scheduler holds the bit up to the
+  // cycle a start is reported.
   logic                rd_stage1_q;
   logic                rd_stage2_q;
   logic [UL_CTX_W-1:0] rd_stage1_ctx_q;
@@ -282,15 +345,15 @@ module mfh_egress
     end else begin
       rd_stage1_q     <= rd_accept;
       rd_stage2_q     <= rd_stage1_q;
-      rd_stage1_ctx_q <= issue_ctx_q;
+      rd_stage1_ctx_q <= issue_q.ctx;
       rd_stage2_ctx_q <= rd_stage1_ctx_q;
     end
   end
 
   always_comb begin
     for (int ctx = 0; ctx < UL_CONTEXTS; ctx++) begin
-      busy_o[ctx] = (start && (pkt_i.ctx == UL_CTX_W'(ctx)))
-                  || (issue_active_q && !issue_dead_q && (issue_ctx_q == UL_CTX_W'(ctx)))
+      busy_o[ctx] = (wait_valid_q && !wait_q.dead && (wait_q.ctx == UL_CTX_W'(ctx)))
+                  || (issue_active_q && !issue_q.dead && (issue_q.ctx == UL_CTX_W'(ctx)))
                   || (rd_stage1_q && (rd_stage1_ctx_q == UL_CTX_W'(ctx)))
                   || (rd_stage2_q && (rd_stage2_ctx_q == UL_CTX_W'(ctx)));
     end
@@ -299,6 +362,7 @@ module mfh_egress
   // BEAT ASSEMBLY
   // Beats of the head frame are taken in order. A beat whose read was issued
   // waits for its data, and a beat left without a read by a kill is zero.
+  // Each beat goes straight into the output entries.
   frame_t                     head;
   logic   [FRAME_BEATS_W-1:0] head_reads;
   logic                       head_valid;
@@ -315,17 +379,14 @@ module mfh_egress
   logic   [       KEEP_W-1:0] tail_keep;
   logic   [        LANES-1:0] lane_en;
   logic   [       BEAT_W-1:0] beat_data;
+  logic   [       KEEP_W-1:0] beat_keep;
   logic                       room;
   logic   [  ZERO_STAGES-1:0] zero_pipe_q;
   logic   [FRAME_BEATS_W-1:0] zero_ready_q;  // zero beats due, not yet assembled
-
-  logic                       asm_valid_q;
-  logic   [       BEAT_W-1:0] asm_data_q;
-  logic   [       KEEP_W-1:0] asm_keep_q;
-  logic                       asm_last_q;
-  logic                       asm_user_q;
-  logic   [FRAME_BYTES_W-1:0] asm_bytes_q;
+  logic   [      AHEAD_W-1:0] ahead_q;  // beats of reported starts not yet taken
+  logic   [      AHEAD_W-1:0] ahead_d;
   logic   [    OUT_CNT_W-1:0] out_count_q;
+  logic                       out_take;
 
   assign head = queue_q[queue_head_q];
   assign head_reads = queue_reads_q[queue_head_q];
@@ -335,8 +396,7 @@ module mfh_egress
   assign beat_last = (beat_q == head.beats - FRAME_BEATS_W'(1));
   assign beat_read = head_valid && (beat_q < head_reads);
   assign beat_zero = head_valid && head_done && !(beat_q < head_reads) && (zero_ready_q != '0);
-  assign occupancy = OCC_W'(out_count_q) + OCC_W'(asm_valid_q);
-  assign room = (occupancy < OCC_W'(OUT_DEPTH));
+  assign room = (out_count_q < OUT_CNT_W'(OUT_DEPTH));
 
   assign rd_data_ready_o = room && beat_read;
   assign rd_pop = rd_data_valid_i && rd_data_ready_o;
@@ -363,7 +423,11 @@ module mfh_egress
         beat_data[RE_W*lane+:RE_W] = rd_data_i[RE_W*lane+:RE_W];
       end
     end
+    beat_keep = beat_last ? tail_keep : '1;
   end
+
+  assign queue_count_d = queue_count_q + QUEUE_CNT_W'(start) - QUEUE_CNT_W'(queue_pop);
+  assign ahead_d = ahead_q + (start ? AHEAD_W'(start_beats) : '0) - AHEAD_W'(out_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,34 +435,37 @@ module mfh_egress
       frame_discard_q <= 1'b0;
       zero_pipe_q     <= '0;
       zero_ready_q    <= '0;
-      beats_ahead_q   <= '0;
-      asm_valid_q     <= 1'b0;
-      asm_keep_q      <= '0;
-      asm_last_q      <= 1'b0;
-      asm_user_q      <= 1'b0;
-      asm_bytes_q     <= '0;
+      ahead_q         <= '0;
     end else begin
-      asm_valid_q <= beat_fire;
       zero_pipe_q <= {zero_pipe_q[ZERO_STAGES-2:0], zero_step};
-      zero_ready_q  <= zero_ready_q + FRAME_BEATS_W'(zero_pipe_q[ZERO_STAGES-1])
-                     - FRAME_BEATS_W'(beat_fire && !beat_read);
-      beats_ahead_q <= beats_ahead_q + (start ? AHEAD_W'(start_beats) : '0) - AHEAD_W'(beat_fire);
+      zero_ready_q <= zero_ready_q + FRAME_BEATS_W'(zero_pipe_q[ZERO_STAGES-1])
+                    - FRAME_BEATS_W'(beat_fire && !beat_read);
+      ahead_q <= ahead_d;
       if (beat_fire) begin
         beat_q          <= beat_last ? '0 : beat_q + FRAME_BEATS_W'(1);
         frame_discard_q <= !beat_last && (frame_discard_q || (beat_read && rd_discard_i));
-        asm_keep_q      <= beat_last ? tail_keep : '1;
-        asm_last_q      <= beat_last;
-        asm_user_q      <= beat_last && beat_user;
-        asm_bytes_q     <= head.bytes;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_fire) begin
-      asm_data_q <= beat_data;
+  // START READINESS
+  // Set for the next cycle when a start there would find room for its frame
+  // and a free spare register, the reads before it ending by its first read,
+  // and at most UL_START_LAT beats ahead of it. A start reported in this
+  // cycle is counted. The scheduler never starts in the cycle after a start.
+  logic pkt_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkt_ready_q <= 1'b0;
+    end else begin
+      pkt_ready_q <= (queue_count_d != QUEUE_CNT_W'(QUEUE_DEPTH)) && !wait_valid_d
+                   && (issue_left_d <= FRAME_BEATS_W'(READS_BEFORE_FIRST))
+                   && (ahead_d <= AHEAD_W'(UL_START_LAT));
     end
   end
+
+  assign pkt_ready_o = pkt_ready_q;
 
   // OUTPUT REGISTER AND SKID
   // Entry 0 drives the port, and the entries shift down when it is taken.
@@ -407,7 +474,6 @@ module mfh_egress
   logic [OUT_DEPTH-1:0]                    out_last_q;
   logic [OUT_DEPTH-1:0]                    out_user_q;
   logic [OUT_DEPTH-1:0][FRAME_BYTES_W-1:0] out_bytes_q;
-  logic                                    out_take;
   logic [OUT_CNT_W-1:0]                    out_fill;
 
   assign m_axis_tvalid_o = (out_count_q != '0);
@@ -428,13 +494,13 @@ module mfh_egress
         out_bytes_q[entry] <= '0;
       end
     end else begin
-      out_count_q <= out_fill + OUT_CNT_W'(asm_valid_q);
+      out_count_q <= out_fill + OUT_CNT_W'(beat_fire);
       for (int entry = 0; entry < OUT_DEPTH; entry++) begin
-        if (asm_valid_q && (out_fill == OUT_CNT_W'(entry))) begin
-          out_keep_q[entry]  <= asm_keep_q;
-          out_last_q[entry]  <= asm_last_q;
-          out_user_q[entry]  <= asm_user_q;
-          out_bytes_q[entry] <= asm_bytes_q;
+        if (beat_fire && (out_fill == OUT_CNT_W'(entry))) begin
+          out_keep_q[entry]  <= beat_keep;
+          out_last_q[entry]  <= beat_last;
+          out_user_q[entry]  <= beat_last && beat_user;
+          out_bytes_q[entry] <= head.bytes;
         end else if (out_take && (entry < OUT_DEPTH - 1)) begin
           out_keep_q[entry]  <= out_keep_q[entry+1];
           out_last_q[entry]  <= out_last_q[entry+1];
@@ -447,8 +513,8 @@ module mfh_egress
 
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < OUT_DEPTH; entry++) begin
-      if (asm_valid_q && (out_fill == OUT_CNT_W'(entry))) begin
-        out_data_q[entry] <= asm_data_q;
+      if (beat_fire && (out_fill == OUT_CNT_W'(entry))) begin
+        out_data_q[entry] <= beat_data;
       end else if (out_take && (entry < OUT_DEPTH - 1)) begin
         out_data_q[entry] <= out_data_q[entry+1];
       end
@@ -482,7 +548,6 @@ module mfh_egress
   logic              out_held;
   logic              out_seq_next;
   logic              keep_contiguous;
-  logic              read_slot_live;
 
   assign out_stream = m_axis_tdata_o[8*HDR_OFS_STREAM+:8];
   assign out_seq    = {m_axis_tdata_o[8*HDR_OFS_SEQ+:8], m_axis_tdata_o[8*(HDR_OFS_SEQ+1)+:8]};
@@ -503,7 +568,9 @@ module mfh_egress
           out_expect_q[out_stream[LAYER_W-1:0]] <= out_seq + SEQ_W'(1);
         end
       end
-      if (start) begin
+      if (load_wait) begin
+        issue_killed_q <= wait_q.dead;
+      end else if (load_start) begin
         issue_killed_q <= !start_live;
       end else if (issue_kill) begin
         issue_killed_q <= 1'b1;
@@ -517,9 +584,6 @@ module mfh_egress
                       && (out_seq == out_expect_q[out_stream[LAYER_W-1:0]]);
   assign keep_contiguous = m_axis_tkeep_o[0]
                          && ((m_axis_tkeep_o & (m_axis_tkeep_o + KEEP_W'(1))) == '0);
-  assign read_slot_live = ctx_i[issue_ctx_q].valid && ctx_i[issue_ctx_q].full
-                        && (ctx_i[issue_ctx_q].slot == rd_slot_o)
-                        && (ctx_i[issue_ctx_q].symbol == issue_symbol_q);
 
   always_ff @(posedge clk_i) begin
     out_data_held_q <= m_axis_tdata_o;
@@ -542,8 +606,7 @@ module mfh_egress
     stream_byte = '0;
     seq_field = '0;
     entry = '0;
-    seq_in_flight_ok = (occupancy <= OCC_W'(OUT_DEPTH));
-    seq_in_flight_ok &= (queue_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH));
+    seq_in_flight_ok = (queue_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH));
     seq_in_flight_ok &= (queue_tail_q == queue_head_q + QUEUE_PTR_W'(queue_count_q));
     seq_in_flight_ok &= (queue_count_q != '0) ? (beat_q < head.beats) : beat_first;
 
@@ -552,9 +615,6 @@ module mfh_egress
       if (OUT_CNT_W'(index) < out_count_q) begin
         frame_edge = out_last_q[index];
       end
-    end
-    if (asm_valid_q) begin
-      frame_edge = asm_last_q;
     end
     seq_in_flight_ok &= (frame_edge == beat_first);
 
@@ -575,17 +635,6 @@ module mfh_egress
             end
           end
           frame_edge = out_last_q[index];
-        end
-      end
-      if (asm_valid_q) begin
-        stream_byte = asm_data_q[8*HDR_OFS_STREAM+:8];
-        seq_field   = {asm_data_q[8*HDR_OFS_SEQ+:8], asm_data_q[8*(HDR_OFS_SEQ+1)+:8]};
-        if (frame_edge) begin
-          seq_in_flight_ok &= (stream_byte[7:LAYER_W] == '0);
-          if (stream_byte == 8'(stream)) begin
-            seq_in_flight_ok &= (seq_field == expect_seq);
-            expect_seq = expect_seq + SEQ_W'(1);
-          end
         end
       end
       for (int index = 0; index < QUEUE_DEPTH; index++) begin
@@ -615,9 +664,9 @@ module mfh_egress
   `MFH_ASSERT(SeqRisesByOne, !(out_take && out_first_q) || out_seq_next, clk_i, rst_ni)
   `MFH_ASSERT(SeqInFlight, seq_in_flight_ok, clk_i, rst_ni)
 
-  // Reads: none for a killed frame, and only to a live full slot
+  // Reads: none for a frame once a kill has been seen. The read of the
+  // cycle in which it is seen is dropped by the buffer.
   `MFH_ASSERT(NoReadAfterKill, !rd_valid_o || !issue_killed_q, clk_i, rst_ni)
-  `MFH_ASSERT(ReadLiveSlot, !rd_valid_o || read_slot_live, clk_i, rst_ni)
 
   // Read port: the buffer's credit matches the mirrored count, and data
   // arrives only for an accepted read
@@ -627,7 +676,9 @@ module mfh_egress
 
   // Queues: the frame queue and the output entries never overflow
   `MFH_ASSERT(QueueNoOverflow, !start || (queue_count_q < QUEUE_CNT_W'(QUEUE_DEPTH)), clk_i, rst_ni)
-  `MFH_ASSERT(OutputNoOverflow, occupancy <= OCC_W'(OUT_DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT(OutputNoOverflow, !beat_fire || (out_fill < OUT_CNT_W'(OUT_DEPTH)), clk_i, rst_ni)
+  `MFH_ASSERT(WaitNoOverflow, !(start_waits && wait_valid_q), clk_i, rst_ni)
+  `MFH_ASSERT(StartWhenReady, !pkt_valid_i || $past(pkt_ready_o), clk_i, rst_ni)
   `MFH_ASSERT(CreditsBounded, rd_outstanding_q <= RD_CNT_W'(RD_CREDITS), clk_i, rst_ni)
   `MFH_ASSERT_KNOWN(ControlKnown, {pkt_valid_i, rd_ready_i, rd_data_valid_i, m_axis_tready_i},
                     clk_i, rst_ni)

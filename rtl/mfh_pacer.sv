@@ -7,9 +7,9 @@ module mfh_pacer
     input  logic [             15:0] rate_i,
     input  logic [              7:0] overhead_i,
     input  logic [        PRB_W-1:0] max_pkt_prbs_i,
-    input  logic [FRAME_BYTES_W-1:0] frame_bytes_i,
-    output logic                     ok_o,
-    input  logic                     take_i
+    input  logic [FRAME_BYTES_W-1:0] frame_bytes_i,   // packet offered in this cycle
+    input  logic                     take_i,          // it started in the cycle before
+    output logic [      PACER_W-1:0] level_o          // bucket when take_i is low
 );
 
   `include "mfh_assert.svh"
@@ -17,11 +17,9 @@ module mfh_pacer
   localparam int unsigned CHARGE_W = PACER_W + 2;  // room for out-of-range settings
   localparam logic [CHARGE_W-1:0] BUCKET_MAX = CHARGE_W'((1 << PACER_W) - 1);
 
-  logic        [ PACER_W-1:0] bucket_q;
-  logic        [CHARGE_W-1:0] charge;
-  logic        [CHARGE_W-1:0] largest;
-  logic        [CHARGE_W-1:0] cap;
-  logic signed [  CHARGE_W:0] level;
+  logic [CHARGE_W-1:0] charge;
+  logic [CHARGE_W-1:0] largest;
+  logic [CHARGE_W-1:0] cap;
 
   // CHARGES IN 1/16 BYTE
   always_comb begin
@@ -33,28 +31,38 @@ module mfh_pacer
   end
 
   // BUCKET
-  // A start may spend the gain of its own cycle. Otherwise the cap, one
-  // largest charge, would cut off the part of each gain that overshoots it,
-  // and back-to-back largest packets would lose half a cycle's rate each.
-  logic [CHARGE_W:0] gained;
+  // The start of the offered packet is known only in the next cycle, so the
+  // bucket is kept for both outcomes and take_i picks one. A start may spend
+  // the gain of its own cycle. Otherwise the cap, one largest charge, would
+  // cut off the part of each gain that overshoots it, and back-to-back
+  // largest packets would lose half a cycle's rate each.
+  logic [PACER_W-1:0] kept_q;  // no start in the cycle before
+  logic [PACER_W-1:0] spent_q;  // the offered packet started
+  logic [PACER_W-1:0] bucket;
+  logic [CHARGE_W:0]  gained;
+  logic [CHARGE_W:0]  left;
 
-  assign gained = (CHARGE_W + 1)'(bucket_q) + (CHARGE_W + 1)'(rate_i);
-  assign ok_o   = gained >= (CHARGE_W + 1)'(charge);
-
-  always_comb begin
-    level = $signed(gained);
-    if (take_i) level = level - (CHARGE_W + 1)'(charge);
-  end
+  assign bucket  = take_i ? spent_q : kept_q;
+  assign gained  = (CHARGE_W + 1)'(bucket) + (CHARGE_W + 1)'(rate_i);
+  assign left    = (gained >= (CHARGE_W + 1)'(charge)) ? gained - (CHARGE_W + 1)'(charge) : '0;
+  assign level_o = kept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) bucket_q <= '0;
-    else if (level > $signed({1'b0, cap})) bucket_q <= PACER_W'(cap);
-    else bucket_q <= PACER_W'(level);
+    if (!rst_ni) begin
+      kept_q  <= '0;
+      spent_q <= '0;
+    end else begin
+      kept_q  <= (gained > (CHARGE_W + 1)'(cap)) ? PACER_W'(cap) : PACER_W'(gained);
+      spent_q <= (left > (CHARGE_W + 1)'(cap)) ? PACER_W'(cap) : PACER_W'(left);
+    end
   end
 
   // ASSERTIONS
-  `MFH_ASSERT(TakeOnlyWhenOk, !take_i || ok_o, clk_i, rst_ni)
-  `MFH_ASSERT(NeverNegative, level >= 0, clk_i, rst_ni)
-  `MFH_ASSERT(NeverAboveCap, CHARGE_W'(bucket_q) <= $past(cap), clk_i, rst_ni)
+  logic covered;
+
+  assign covered = gained >= (CHARGE_W + 1)'(charge);
+
+  `MFH_ASSERT(TakeOnlyWhenCovered, !take_i || $past(covered), clk_i, rst_ni)
+  `MFH_ASSERT(NeverAboveCap, CHARGE_W'(bucket) <= $past(cap), clk_i, rst_ni)
 
 endmodule

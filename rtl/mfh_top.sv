@@ -346,7 +346,7 @@ module mfh_top
   logic                                              desc_rd_valid;
   logic            [   UL_CTX_W-1:0]                 desc_rd_ctx;
   logic            [ UL_ENTRY_W-1:0]                 desc_rd_entry;
-  logic                                              desc_rd_ready;
+  logic                                              desc_rd_ack;
   mfh_ul_desc_t                                      desc_rd_data;
   logic                                              sect_done;
   logic            [   UL_CTX_W-1:0]                 sect_done_ctx;
@@ -395,7 +395,7 @@ module mfh_top
       .desc_rd_valid_i    (desc_rd_valid),
       .desc_rd_ctx_i      (desc_rd_ctx),
       .desc_rd_entry_i    (desc_rd_entry),
-      .desc_rd_ready_o    (desc_rd_ready),
+      .desc_rd_ack_o      (desc_rd_ack),
       .desc_rd_data_o     (desc_rd_data),
       .sect_done_i        (sect_done),
       .sect_done_ctx_i    (sect_done_ctx),
@@ -432,7 +432,7 @@ module mfh_top
       .advance_slot_i (ul_advance_slot),
       .release_i      (ul_release),
       .release_slot_i (ul_release_slot),
-      .abandon_i      (ul_abandon),
+      .abandon_i      (ev_abandon),
       .slot_state_o   (ul_slot_state),
       .slot_symbol_o  (ul_slot_symbol),
       .abandoned_o    (ul_ring_abandoned),
@@ -457,7 +457,7 @@ module mfh_top
 
   // UPLINK SCHEDULER AND PACER
   logic        [FRAME_BYTES_W-1:0] pace_bytes;
-  logic                            pace_ok;
+  logic        [      PACER_W-1:0] pace_level;
   logic                            pace_take;
   logic                            pkt_valid;
   logic                            pkt_ready;
@@ -475,14 +475,14 @@ module mfh_top
       .desc_rd_valid_o  (desc_rd_valid),
       .desc_rd_ctx_o    (desc_rd_ctx),
       .desc_rd_entry_o  (desc_rd_entry),
-      .desc_rd_ready_i  (desc_rd_ready),
+      .desc_rd_ack_i    (desc_rd_ack),
       .desc_rd_data_i   (desc_rd_data),
       .sect_done_o      (sect_done),
       .sect_done_ctx_o  (sect_done_ctx),
       .sect_done_entry_o(sect_done_entry),
       .busy_o           (sched_busy),
       .pace_bytes_o     (pace_bytes),
-      .pace_ok_i        (pace_ok),
+      .pace_level_i     (pace_level),
       .pace_take_o      (pace_take),
       .pkt_valid_o      (pkt_valid),
       .pkt_ready_i      (pkt_ready),
@@ -497,7 +497,7 @@ module mfh_top
       .overhead_i    (cfg_active.pacer_overhead),
       .max_pkt_prbs_i(cfg_derived.max_pkt_prbs),
       .frame_bytes_i (pace_bytes),
-      .ok_o          (pace_ok),
+      .level_o       (pace_level),
       .take_i        (pace_take)
   );
 
@@ -546,10 +546,12 @@ module mfh_top
     ul_cnt_ev.ul_killed     = egress_killed;
   end
 
-  // Ring outputs that no unit reads. The UL ring never clears, so its ready
-  // and abandon count carry nothing.
+  // Outputs that no unit reads. The UL ring never clears, so its ready and
+  // abandon count carry nothing. It takes the abandon from the timebase
+  // itself rather than through the UL contexts, which keeps that path
+  // inside two units.
   logic unused_ring;
   assign unused_ring = ^{ul_ring_abandoned, ul_ring_ready, ev_sym_start, ev_playout.cfg,
-                         cfg_pending_derived};
+                         cfg_pending_derived, ul_abandon};
 
 endmodule

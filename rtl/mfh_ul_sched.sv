@@ -15,7 +15,7 @@ module mfh_ul_sched
     output logic                                           desc_rd_valid_o,
     output logic         [   UL_CTX_W-1:0]                 desc_rd_ctx_o,
     output logic         [ UL_ENTRY_W-1:0]                 desc_rd_entry_o,
-    input  logic                                           desc_rd_ready_i,
+    input  logic                                           desc_rd_ack_i,
     input  mfh_ul_desc_t                                   desc_rd_data_i,
     output logic                                           sect_done_o,
     output logic         [   UL_CTX_W-1:0]                 sect_done_ctx_o,
@@ -24,7 +24,7 @@ module mfh_ul_sched
 
     // Pacer
     output logic [FRAME_BYTES_W-1:0] pace_bytes_o,
-    input  logic                     pace_ok_i,
+    input  logic [      PACER_W-1:0] pace_level_i,
     output logic                     pace_take_o,
 
     // Egress
@@ -56,10 +56,9 @@ module mfh_ul_sched
   typedef enum logic [2:0] {
     FORM_IDLE   = 3'd0,
     FORM_READ   = 3'd1,
-    FORM_DATA   = 3'd2,
-    FORM_SPLIT  = 3'd3,
-    FORM_LIMIT  = 3'd4,
-    FORM_STAGED = 3'd5
+    FORM_SPLIT  = 3'd2,
+    FORM_LIMIT  = 3'd3,
+    FORM_STAGED = 3'd4
   } form_state_e;
 
   // One packet in hand
@@ -161,7 +160,7 @@ module mfh_ul_sched
 
   always_comb begin
     done_now = '0;
-    done_now[sect_done_ctx_o][sect_done_entry_o] = sect_done_o;
+    done_now[offer_q.ctx][offer_q.entry] = done;
     pending_free = pending_i & ~retired_q;
   end
 
@@ -239,6 +238,22 @@ module mfh_ul_sched
   logic unused_inputs;
   assign unused_inputs = ^{cfg_active_i, block_time_i[TIME_W-1:DELTA_W], open_at_next};
 
+  // PACING
+  // The pacer's level is the bucket of a cycle that follows no start. A
+  // start is never made in the cycle after another, so it is the bucket
+  // whenever a start is possible.
+  localparam int unsigned CHARGE_W = PACER_W + 2;
+
+  logic [CHARGE_W:0] pace_gained;
+  logic [CHARGE_W:0] pace_charge;
+  logic              pace_ok;
+
+  assign pace_gained = (CHARGE_W + 1)'(pace_level_i) + (CHARGE_W + 1)'(cfg_active_i.pacer_rate);
+  assign pace_charge = (CHARGE_W + 1)'({
+    (CHARGE_W + 1)'(offer_q.bytes) + (CHARGE_W + 1)'(cfg_active_i.pacer_overhead), 4'b0
+  });
+  assign pace_ok = pace_gained >= pace_charge;
+
   // OFFER CONDITIONS
   logic [LAYER_W-1:0] offer_stream;
   logic [LAYER_W-1:0] form_stream;
@@ -249,8 +264,11 @@ module mfh_ul_sched
   logic               preempt;
   logic               open_now;
   logic               late_now;
+  logic               offer_go;
   logic               start;
   logic               drop;
+  logic               start_q;  // a packet started in the cycle before
+  logic               done;
   logic               handover;
   logic               form_take;
   logic               form_stale;
@@ -270,10 +288,13 @@ module mfh_ul_sched
   assign slack = offer_q.limit - time_low;
   assign late_now = slack[DELTA_W-1];
 
-  assign pkt_valid_o = offer_state_q == OFFER_READY && offer_alive && open_now && !late_now &&
-                       !preempt && pace_ok_i;
-  assign start = pkt_valid_o && pkt_ready_i;
+  // The egress and the pacer learn of a start in the next cycle, so no
+  // start follows another directly
+  assign offer_go = offer_state_q == OFFER_READY && offer_alive && open_now && !late_now &&
+                    !preempt && pace_ok && !start_q;
+  assign start = offer_go && pkt_ready_i;
   assign drop = offer_state_q == OFFER_READY && offer_alive && late_now;
+  assign done = drop || (start && offer_q.last);
 
   // A formed packet moves up when the offer is empty or leaves this cycle
   assign handover = form_state_q == FORM_STAGED && form_alive && !form_stale &&
@@ -319,8 +340,7 @@ module mfh_ul_sched
     end else begin
       unique case (form_state_q)
         FORM_IDLE:   if (form_take) form_state_q <= FORM_READ;
-        FORM_READ:   if (desc_rd_ready_i) form_state_q <= FORM_DATA;
-        FORM_DATA:   form_state_q <= form_alive ? FORM_SPLIT : FORM_IDLE;
+        FORM_READ:   if (desc_rd_ack_i) form_state_q <= form_alive ? FORM_SPLIT : FORM_IDLE;
         FORM_SPLIT:  form_state_q <= form_alive ? FORM_LIMIT : FORM_IDLE;
         FORM_LIMIT:  form_state_q <= form_alive ? FORM_STAGED : FORM_IDLE;
         FORM_STAGED: if (handover || !form_alive || form_stale) form_state_q <= FORM_IDLE;
@@ -338,7 +358,7 @@ module mfh_ul_sched
         form_q.entry <= next_entry;
       end
       unique case (form_state_q)
-        FORM_DATA: begin
+        FORM_READ: if (desc_rd_ack_i) begin
           form_q.section <= desc_rd_data_i.section;
           form_q.start   <= desc_rd_data_i.start_prb + form_progress;
           form_q.rest    <= desc_rd_data_i.prb_count - form_progress;
@@ -402,48 +422,82 @@ module mfh_ul_sched
   end
 
   // OUTPUTS
+  // Every output to another unit comes from a register. A start, a drop and
+  // the end of a section are reported in the cycle after they happen.
+  mfh_ul_pkt_t               pkt;
+  mfh_ul_pkt_t               pkt_q;
+  logic                      done_q;
+  logic                      drop_q;
+  logic       [UL_CTX_W-1:0] done_ctx_q;
+  logic     [UL_ENTRY_W-1:0] done_entry_q;
+
+  always_comb begin
+    pkt           = '0;
+    pkt.ctx       = offer_q.ctx;
+    pkt.slot      = ctx_i[offer_q.ctx].slot;
+    pkt.stream    = offer_stream;
+    pkt.symbol    = ctx_i[offer_q.ctx].symbol;
+    pkt.section   = offer_q.section;
+    pkt.start_prb = offer_q.start;
+    pkt.prb_count = offer_q.count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q      <= 1'b0;
+      done_q       <= 1'b0;
+      drop_q       <= 1'b0;
+      done_ctx_q   <= '0;
+      done_entry_q <= '0;
+      pkt_q        <= '0;
+    end else begin
+      start_q      <= start;
+      done_q       <= done;
+      drop_q       <= drop;
+      done_ctx_q   <= offer_q.ctx;
+      done_entry_q <= offer_q.entry;
+      if (start) pkt_q <= pkt;
+    end
+  end
+
   assign desc_rd_valid_o   = form_state_q == FORM_READ;
   assign desc_rd_ctx_o     = form_q.ctx;
   assign desc_rd_entry_o   = form_q.entry;
-  assign sect_done_o       = drop || (start && offer_q.last);
-  assign sect_done_ctx_o   = offer_q.ctx;
-  assign sect_done_entry_o = offer_q.entry;
-  assign late_o            = drop;
+  assign sect_done_o       = done_q;
+  assign sect_done_ctx_o   = done_ctx_q;
+  assign sect_done_entry_o = done_entry_q;
+  assign late_o            = drop_q;
   assign pace_bytes_o      = offer_q.bytes;
-  assign pace_take_o       = start;
+  assign pace_take_o       = start_q;
+  assign pkt_valid_o       = start_q;
+  assign pkt_o             = pkt_q;
 
+  // The egress takes over a context's busy bit in the cycle after a start
+  // is reported
   always_comb begin
     busy_o = '0;
     busy_o[offer_q.ctx] = offer_state_q != OFFER_EMPTY;
     if (form_state_q != FORM_IDLE) busy_o[form_q.ctx] = 1'b1;
-  end
-
-  always_comb begin
-    pkt_o           = '0;
-    pkt_o.ctx       = offer_q.ctx;
-    pkt_o.slot      = ctx_i[offer_q.ctx].slot;
-    pkt_o.stream    = offer_stream;
-    pkt_o.symbol    = ctx_i[offer_q.ctx].symbol;
-    pkt_o.section   = offer_q.section;
-    pkt_o.start_prb = offer_q.start;
-    pkt_o.prb_count = offer_q.count;
+    if (start_q) busy_o[pkt_q.ctx] = 1'b1;
   end
 
   // ASSERTIONS
-  `MFH_ASSERT(StartNeedsPace, !pkt_valid_o || pace_ok_i, clk_i, rst_ni)
-  `MFH_ASSERT(TakeOnlyAtStart, pace_take_o == (pkt_valid_o && pkt_ready_i), clk_i, rst_ni)
-  `MFH_ASSERT(StartWhenOpen, !pkt_valid_o || open_now, clk_i, rst_ni)
-  `MFH_ASSERT(StartBeforeLimit, !pkt_valid_o || !late_now, clk_i, rst_ni)
-  `MFH_ASSERT(StartInLiveContext, !pkt_valid_o || ctx_ok[offer_q.ctx], clk_i, rst_ni)
-  `MFH_ASSERT(BusyWhileOffered, !pkt_valid_o || busy_o[offer_q.ctx], clk_i, rst_ni)
-  `MFH_ASSERT(PacketSize, !pkt_valid_o || (offer_q.count != '0 && offer_q.count <= max_prbs_q),
-              clk_i, rst_ni)
+  `MFH_ASSERT(StartNeedsPace, !start || pace_ok, clk_i, rst_ni)
+  `MFH_ASSERT(TakeOnlyAfterStart, pace_take_o == $past(start), clk_i, rst_ni)
+  `MFH_ASSERT(StartsApart, !(start && start_q), clk_i, rst_ni)
+  `MFH_ASSERT(StartWhenOpen, !start || open_now, clk_i, rst_ni)
+  `MFH_ASSERT(StartBeforeLimit, !start || !late_now, clk_i, rst_ni)
+  `MFH_ASSERT(StartInLiveContext, !start || ctx_ok[offer_q.ctx], clk_i, rst_ni)
+  `MFH_ASSERT(BusyWhileOffered, !offer_go || busy_o[offer_q.ctx], clk_i, rst_ni)
+  `MFH_ASSERT(BusyAfterStart, !pkt_valid_o || busy_o[pkt_o.ctx], clk_i, rst_ni)
+  `MFH_ASSERT(PacketSize, !start || (offer_q.count != '0 && offer_q.count <= max_prbs_q), clk_i,
+              rst_ni)
   `MFH_ASSERT(PacketFieldsKnown, !pkt_valid_o || !$isunknown(pkt_o), clk_i, rst_ni)
-  `MFH_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable
+  `MFH_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ack_i |=> desc_rd_valid_o && $stable
                             (desc_rd_ctx_o) && $stable(desc_rd_entry_o), clk_i, rst_ni)
   `MFH_ASSERT(FormHasRest, form_state_q != FORM_SPLIT || form_q.rest != '0, clk_i, rst_ni)
   `MFH_ASSERT(FollowHasRest, !start || offer_q.last || follow.rest != '0, clk_i, rst_ni)
-  `MFH_ASSERT(DoneIsPending, !sect_done_o || pending_i[offer_q.ctx][offer_q.entry], clk_i, rst_ni)
+  `MFH_ASSERT(DoneIsPending, !done || pending_i[offer_q.ctx][offer_q.entry], clk_i, rst_ni)
   `MFH_ASSERT(
       FormDiffersFromOffer,
       form_state_q == FORM_IDLE || offer_state_q == OFFER_EMPTY || {form_q.ctx, form_q.entry} != {offer_q.ctx, offer_q.entry},
