@@ -51,7 +51,7 @@ module mfh_ul_ctx
     input  logic                                           desc_rd_valid_i,
     input  logic         [   UL_CTX_W-1:0]                 desc_rd_ctx_i,
     input  logic         [ UL_ENTRY_W-1:0]                 desc_rd_entry_i,
-    output logic                                           desc_rd_ready_o,
+    output logic                                           desc_rd_ack_o,
     output mfh_ul_desc_t                                   desc_rd_data_o,
     input  logic                                           sect_done_i,
     input  logic         [   UL_CTX_W-1:0]                 sect_done_ctx_i,
@@ -224,6 +224,15 @@ module mfh_ul_ctx
       .incomplete_o       (incomplete_o)
   );
 
+  // The busy bits are registered here, so that they reach the ring requests
+  // through no other unit. A drain is then seen one cycle later.
+  logic [UL_CONTEXTS-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) busy_q <= '0;
+    else busy_q <= busy_i;
+  end
+
   // RETIRE
   // One context per cycle leaves by expiry or drain. The release port goes
   // to an overrun first, because the new symbol's column 0 is already on its
@@ -244,7 +253,7 @@ module mfh_ul_ctx
     victim_ctx = '0;
     for (int c = 0; c < UL_CONTEXTS; c++) begin
       victim[c] = overrun && (state_q[c] == CTX_FULL) && (slot_q[c] == overrun_slot);
-      drained[c] = (state_q[c] == CTX_FULL) && (pending_q[c] == '0) && !busy_i[c];
+      drained[c] = (state_q[c] == CTX_FULL) && (pending_q[c] == '0) && !busy_q[c];
       needs_port[c] = (state_q[c] == CTX_FULL)
           || (landing && (landing_ctx == UL_CTX_W'(c)) && (state_q[c] == CTX_FILL));
       eligible[c] = ((state_q[c] != CTX_FREE) && expired_q[c]) || drained[c];
@@ -348,14 +357,21 @@ module mfh_ul_ctx
 
   // DESCRIPTOR RAM
   // Stores take the single port. Any UL request holds off the scheduler's
-  // read in its cycle, which keeps the ready off the lookup path.
+  // read in its cycle. The read is made once and acknowledged from a
+  // register in the cycle its data is out.
   logic                       desc_read;
+  logic                       desc_ack_q;
   logic                       ram_en;
   logic         [INDEX_W-1:0] ram_addr;
   mfh_ul_desc_t               ram_wdata;
 
-  assign desc_rd_ready_o = !req_ul;
-  assign desc_read       = desc_rd_valid_i && desc_rd_ready_o;
+  assign desc_read     = desc_rd_valid_i && !req_ul && !desc_ack_q;
+  assign desc_rd_ack_o = desc_ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) desc_ack_q <= 1'b0;
+    else desc_ack_q <= desc_read;
+  end
   assign ram_en          = store || desc_read;
   assign ram_addr        = store ? {req_ctx, req_entry} : {desc_rd_ctx_i, desc_rd_entry_i};
 
@@ -428,9 +444,12 @@ module mfh_ul_ctx
   // SECTION COUNTS
   // The sections left at an expiry or an overrun are captured in the cycle
   // of the free and counted over the next two cycles. A section whose last
-  // packet starts in that cycle is not counted.
+  // packet starts in that cycle is not counted. The scheduler reports that
+  // start in the next cycle, so its sect_done is taken out then.
   logic [UL_ENTRIES-1:0] late_sections_q;
   logic [UL_ENTRIES-1:0] overrun_sections_q;
+  logic [  UL_CTX_W-1:0] late_ctx_q;
+  logic [  UL_CTX_W-1:0] overrun_ctx_q;
   logic [   COUNT_W-1:0] late_q;
   logic [   COUNT_W-1:0] overrun_q;
 
@@ -450,19 +469,23 @@ module mfh_ul_ctx
     if (!rst_ni) begin
       late_sections_q    <= '0;
       overrun_sections_q <= '0;
+      late_ctx_q         <= '0;
+      overrun_ctx_q      <= '0;
       late_q             <= '0;
       overrun_q          <= '0;
     end else begin
       late_sections_q <= '0;
+      late_ctx_q      <= retire_ctx;
       if (retire && expired_q[retire_ctx]) begin
         late_sections_q <= pending_q[retire_ctx] & ~done_mask[retire_ctx];
       end
       overrun_sections_q <= '0;
+      overrun_ctx_q      <= victim_ctx;
       if (overrun && !ev_abandon_i) begin
         overrun_sections_q <= pending_q[victim_ctx] & ~done_mask[victim_ctx];
       end
-      late_q    <= count_sections(late_sections_q);
-      overrun_q <= count_sections(overrun_sections_q);
+      late_q    <= count_sections(late_sections_q & ~done_mask[late_ctx_q]);
+      overrun_q <= count_sections(overrun_sections_q & ~done_mask[overrun_ctx_q]);
     end
   end
 
