@@ -40,9 +40,13 @@ module mfh_egress
 
   `include "mfh_assert.svh"
 
-  localparam int unsigned QUEUE_DEPTH = 4;  // frames from start to last beat assembled
+  // Frames from their reported start until the last beat is assembled. Five
+  // keep two-beat frames back to back, because room is judged two cycles
+  // before the push.
+  localparam int unsigned QUEUE_DEPTH = 5;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(QUEUE_DEPTH - 1);
 
   // The UL buffer grants a read while fewer than six are held or in flight.
   // The count is mirrored here so that a packet is accepted only when its
@@ -157,14 +161,14 @@ module mfh_egress
   // One entry per frame from its start until its last beat is assembled.
   // The issuer counts the reads of its entry, and done marks that no more
   // will come, either all of them or a kill.
-  frame_t      [  QUEUE_DEPTH-1:0]                    queue_q;
-  logic        [  QUEUE_DEPTH-1:0][FRAME_BEATS_W-1:0] queue_reads_q;
-  logic        [  QUEUE_DEPTH-1:0]                    queue_done_q;
-  logic        [  QUEUE_PTR_W-1:0]                    queue_head_q;
-  logic        [  QUEUE_PTR_W-1:0]                    queue_tail_q;
-  logic        [  QUEUE_CNT_W-1:0]                    queue_count_q;
-  logic        [  QUEUE_CNT_W-1:0]                    queue_count_d;
-  logic                                               queue_pop;
+  frame_t [QUEUE_DEPTH-1:0]                    queue_q;
+  logic   [QUEUE_DEPTH-1:0][FRAME_BEATS_W-1:0] queue_reads_q;
+  logic   [QUEUE_DEPTH-1:0]                    queue_done_q;
+  logic   [QUEUE_PTR_W-1:0]                    queue_head_q;
+  logic   [QUEUE_PTR_W-1:0]                    queue_tail_q;
+  logic   [QUEUE_CNT_W-1:0]                    queue_count_q;
+  logic   [QUEUE_CNT_W-1:0]                    queue_count_d;
+  logic                                        queue_pop;
 
   // READ ISSUER
   // A reported start loads the issuer when it is free. When backpressure has
@@ -201,12 +205,12 @@ module mfh_egress
   logic                       zero_step;
   logic                       rd_accept;
   logic                       rd_pop;
-  logic [     RD_CNT_W-1:0]   rd_outstanding_q;
-  logic [     RD_CNT_W-1:0]   rd_outstanding_d;
+  logic   [     RD_CNT_W-1:0] rd_outstanding_q;
+  logic   [     RD_CNT_W-1:0] rd_outstanding_d;
   logic                       rd_credit_q;
   logic                       wait_valid_d;
   logic                       issue_active_d;
-  logic [FRAME_BEATS_W-1:0]   issue_left_d;
+  logic   [FRAME_BEATS_W-1:0] issue_left_d;
 
   always_comb begin
     start_issue        = '0;
@@ -243,7 +247,7 @@ module mfh_egress
   assign rd_outstanding_d = rd_outstanding_q + RD_CNT_W'(rd_accept) - RD_CNT_W'(rd_pop);
 
   always_comb begin
-    wait_valid_d = (wait_valid_q && !load_wait) || start_waits;
+    wait_valid_d   = (wait_valid_q && !load_wait) || start_waits;
     issue_active_d = load_wait || load_start || (issue_active_q && !issue_last);
     if (load_wait) issue_left_d = wait_q.left;
     else if (load_start) issue_left_d = start_beats;
@@ -317,11 +321,11 @@ module mfh_egress
       end
       if (start) begin
         queue_reads_q[queue_tail_q] <= '0;
-        queue_done_q[queue_tail_q]  <= !start_live;
-        queue_tail_q                <= queue_tail_q + QUEUE_PTR_W'(1);
+        queue_done_q[queue_tail_q] <= !start_live;
+        queue_tail_q <= (queue_tail_q == QUEUE_LAST) ? '0 : queue_tail_q + QUEUE_PTR_W'(1);
       end
       if (queue_pop) begin
-        queue_head_q <= queue_head_q + QUEUE_PTR_W'(1);
+        queue_head_q <= (queue_head_q == QUEUE_LAST) ? '0 : queue_head_q + QUEUE_PTR_W'(1);
       end
       queue_count_q <= queue_count_d;
     end
@@ -386,6 +390,7 @@ module mfh_egress
   logic   [      AHEAD_W-1:0] ahead_q;  // beats of reported starts not yet taken
   logic   [      AHEAD_W-1:0] ahead_d;
   logic   [    OUT_CNT_W-1:0] out_count_q;
+  logic   [    OUT_CNT_W-1:0] out_count_d;
   logic                       out_take;
 
   assign head = queue_q[queue_head_q];
@@ -451,7 +456,9 @@ module mfh_egress
   // START READINESS
   // Set for the next cycle when a start there would find room for its frame
   // and a free spare register, the reads before it ending by its first read,
-  // and at most UL_START_LAT beats ahead of it. A start reported in this
+  // and at most UL_START_LAT beats ahead of it. A read credit and a free
+  // output entry in that cycle keep the reads flowing while tready stays
+  // high, so that the first beat leaves on time. A start reported in this
   // cycle is counted. The scheduler never starts in the cycle after a start.
   logic pkt_ready_q;
 
@@ -461,7 +468,9 @@ module mfh_egress
     end else begin
       pkt_ready_q <= (queue_count_d != QUEUE_CNT_W'(QUEUE_DEPTH)) && !wait_valid_d
                    && (issue_left_d <= FRAME_BEATS_W'(READS_BEFORE_FIRST))
-                   && (ahead_d <= AHEAD_W'(UL_START_LAT));
+                   && (ahead_d <= AHEAD_W'(UL_START_LAT))
+                   && (rd_outstanding_d < RD_CNT_W'(RD_CREDITS))
+                   && (out_count_d < OUT_CNT_W'(OUT_DEPTH));
     end
   end
 
@@ -483,6 +492,7 @@ module mfh_egress
   assign m_axis_tuser_o  = out_user_q[0];
   assign out_take        = m_axis_tvalid_o && m_axis_tready_i;
   assign out_fill        = out_count_q - OUT_CNT_W'(out_take);
+  assign out_count_d     = out_fill + OUT_CNT_W'(beat_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,7 +504,7 @@ module mfh_egress
         out_bytes_q[entry] <= '0;
       end
     end else begin
-      out_count_q <= out_fill + OUT_CNT_W'(beat_fire);
+      out_count_q <= out_count_d;
       for (int entry = 0; entry < OUT_DEPTH; entry++) begin
         if (beat_fire && (out_fill == OUT_CNT_W'(entry))) begin
           out_keep_q[entry]  <= beat_keep;
@@ -607,7 +617,7 @@ module mfh_egress
     seq_field = '0;
     entry = '0;
     seq_in_flight_ok = (queue_count_q <= QUEUE_CNT_W'(QUEUE_DEPTH));
-    seq_in_flight_ok &= (queue_tail_q == queue_head_q + QUEUE_PTR_W'(queue_count_q));
+    seq_in_flight_ok &= (32'(queue_tail_q) == (32'(queue_head_q) + 32'(queue_count_q)) % QUEUE_DEPTH);
     seq_in_flight_ok &= (queue_count_q != '0) ? (beat_q < head.beats) : beat_first;
 
     frame_edge = out_first_q;
@@ -638,7 +648,7 @@ module mfh_egress
         end
       end
       for (int index = 0; index < QUEUE_DEPTH; index++) begin
-        entry = queue_head_q + QUEUE_PTR_W'(index);
+        entry = QUEUE_PTR_W'((32'(queue_head_q) + 32'(index)) % QUEUE_DEPTH);
         if (QUEUE_CNT_W'(index) < queue_count_q) begin
           seq_in_flight_ok &= (queue_q[entry].beats != '0);
           seq_in_flight_ok &= (queue_q[entry].hdr.stream[7:LAYER_W] == '0);

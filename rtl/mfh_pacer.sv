@@ -39,8 +39,8 @@ module mfh_pacer
   logic [PACER_W-1:0] kept_q;  // no start in the cycle before
   logic [PACER_W-1:0] spent_q;  // the offered packet started
   logic [PACER_W-1:0] bucket;
-  logic [CHARGE_W:0]  gained;
-  logic [CHARGE_W:0]  left;
+  logic [ CHARGE_W:0] gained;
+  logic [ CHARGE_W:0] left;
 
   assign bucket  = take_i ? spent_q : kept_q;
   assign gained  = (CHARGE_W + 1)'(bucket) + (CHARGE_W + 1)'(rate_i);

@@ -358,7 +358,8 @@ module mfh_ul_sched
         form_q.entry <= next_entry;
       end
       unique case (form_state_q)
-        FORM_READ: if (desc_rd_ack_i) begin
+        FORM_READ:
+        if (desc_rd_ack_i) begin
           form_q.section <= desc_rd_data_i.section;
           form_q.start   <= desc_rd_data_i.start_prb + form_progress;
           form_q.rest    <= desc_rd_data_i.prb_count - form_progress;
@@ -424,12 +425,12 @@ module mfh_ul_sched
   // OUTPUTS
   // Every output to another unit comes from a register. A start, a drop and
   // the end of a section are reported in the cycle after they happen.
-  mfh_ul_pkt_t               pkt;
-  mfh_ul_pkt_t               pkt_q;
-  logic                      done_q;
-  logic                      drop_q;
-  logic       [UL_CTX_W-1:0] done_ctx_q;
-  logic     [UL_ENTRY_W-1:0] done_entry_q;
+  mfh_ul_pkt_t                  pkt;
+  mfh_ul_pkt_t                  pkt_q;
+  logic                         done_q;
+  logic                         drop_q;
+  logic        [  UL_CTX_W-1:0] done_ctx_q;
+  logic        [UL_ENTRY_W-1:0] done_entry_q;
 
   always_comb begin
     pkt           = '0;

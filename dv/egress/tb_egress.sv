@@ -76,7 +76,7 @@ module tb_egress;
   );
 
   // EXPECTED FRAMES
-  // One per scheduler handshake, written from the frame format. Reads and
+  // One per packet start, written from the frame format. Reads and
   // kills are decided by the issue rule below, the payload from the buffer
   // model's contents.
   class Frame;
@@ -91,6 +91,7 @@ module tb_egress;
     int                 reads;
     bit                 reading;  // reads still to issue
     bit                 killed;
+    int                 walk;  // zero beats left to step after a kill
     bit                 discard                                           [];
     int                 carrier_k;
     longint             first_offer;
@@ -248,8 +249,9 @@ module tb_egress;
   // ONE CYCLE OF THE MODELS
   // Runs on the clock edge that ends the cycle, reads every signal of that
   // cycle and drives the next cycle's inputs with nonblocking assignments.
+  bit started_before;  // the model started a packet in the cycle before
+
   task automatic model_cycle();
-    bit started;
     bit accept;
     bit pop;
     bit take;
@@ -260,63 +262,39 @@ module tb_egress;
     bit next_valid;
     read_t rd;
 
-    // Busy: from a start until the last read has passed the bank stage
+    // Busy: from two cycles after a start, when the scheduler lets go, until
+    // the last read has passed the bank stage
     busy_expect = '0;
-    if (pkt_valid && pkt_ready) busy_expect[pkt.ctx] = 1'b1;
     foreach (frames[i]) begin
-      if (frames[i].reading && frames[i].start < cycle) busy_expect[frames[i].pkt.ctx] = 1'b1;
+      if (frames[i].reading && frames[i].start + 2 <= cycle) begin
+        busy_expect[frames[i].pkt.ctx] = 1'b1;
+      end
     end
     foreach (read_cycles[i]) begin
       if (read_cycles[i] >= cycle - BANK_STAGE) busy_expect[read_history[i]] = 1'b1;
     end
     if (busy !== busy_expect) fail($sformatf("busy %b, expected %b", busy, busy_expect));
 
-    // Scheduler handshake
-    started = pkt_valid && pkt_ready;
-    if (started) begin
-      frame = new();
-      frame.pkt = pkt;
-      frame.dst_mac = cfg.dst_mac;
-      frame.src_mac = cfg.src_mac;
-      frame.ethertype = cfg.ethertype;
-      frame.seq = seq_expect[pkt.stream];
-      seq_expect[pkt.stream] = seq_expect[pkt.stream] + 16'd1;
-      frame.frame_bytes = 32 + 48 * int'(pkt.prb_count);
-      frame.beats = (frame.frame_bytes + 63) / 64;
-      frame.start = cycle;
-      frame.reads = 0;
-      frame.reading = 1'b1;
-      frame.killed = 1'b0;
-      frame.discard = new[frame.beats];
-      frame.carrier_k = 12 * slot_prbs[pkt.slot];
-      frame.first_offer = -1;
-      frame.ready_run = 1'b1;
-      frames.push_back(frame);
-      frames_started++;
-      test_frames++;
-      void'(sched_q.pop_front());
-    end
+    // Scheduler report of the start made in the cycle before
+    if (pkt_valid !== started_before) fail("pkt_valid is not the report of a start");
 
-    // Kill: checked every cycle while a frame has reads left
-    foreach (frames[i]) begin
-      if (frames[i].reading && !ctx_live(frames[i])) begin
-        frames[i].reading = 1'b0;
-        frames[i].killed  = 1'b1;
-      end
-    end
-
-    // Reads are issued in order, one frame at a time, from the cycle after its start
+    // Reads are issued in order, one frame at a time, from two cycles after
+    // its start. A killed frame steps through its remaining beats first.
     reader = null;
     foreach (frames[i]) begin
-      if (reader == null && frames[i].reading && frames[i].start < cycle) reader = frames[i];
+      if (reader == null && (frames[i].reading || frames[i].walk > 0) &&
+          frames[i].start + 2 <= cycle) begin
+        reader = frames[i];
+      end
     end
     accept = rd_valid && rd_ready;
-    if (reader != null && !rd_valid) fail("a live frame with reads left does not request");
-    if (reader != null && reader.reads == 0 && reader.start == cycle - 1 && !accept) begin
-      fail("first read not issued in the cycle after the start");
+    if (reader != null && reader.reading && !rd_valid) begin
+      fail("a live frame with reads left does not request");
     end
+    if (reader != null && !reader.reading && rd_valid) fail("read while a killed frame steps");
+    if (reader != null && !reader.reading) reader.walk--;
     if (accept) begin
-      if (reader == null) begin
+      if (reader == null || !reader.reading) begin
         fail("read with no live frame to read for");
       end else begin
         int k_expect;
@@ -364,6 +342,16 @@ module tb_egress;
         end
       end
     end
+    // Kill: seen in the cycle the context stops being live. A read of that
+    // cycle still goes out and is discarded at the bank stage.
+    foreach (frames[i]) begin
+      if (frames[i].reading && !ctx_live(frames[i])) begin
+        frames[i].reading = 1'b0;
+        frames[i].killed  = 1'b1;
+        frames[i].walk    = frames[i].beats - frames[i].reads;
+      end
+    end
+
     while (read_cycles.size() != 0 && read_cycles[0] < cycle - BANK_STAGE) begin
       void'(read_cycles.pop_front());
       void'(read_history.pop_front());
@@ -470,21 +458,41 @@ module tb_egress;
     end
 
     // NEXT CYCLE INPUTS
-    // Scheduler: holds a packet until taken
+    // Scheduler: starts a packet in a cycle with pkt_ready high, never in the
+    // cycle after a start, and reports it in the next cycle
     next_valid = 1'b0;
     next_pkt   = pkt;
-    if (sched_q.size() != 0) begin
-      if (pkt_valid && !started) begin
-        next_valid = 1'b1;
-      end else if ($urandom_range(99) >= sched_gap_pct) begin
-        next_valid = 1'b1;
-        next_pkt   = sched_q[0];
-        if (kill_next_start) begin
-          add_ctx_event(cycle + 1, int'(next_pkt.ctx), 1'b0, 0);
-          kill_next_start = 1'b0;
-        end
+    if (sched_q.size() != 0 && pkt_ready && !pkt_valid && $urandom_range(99) >= sched_gap_pct) begin
+      next_valid = 1'b1;
+      next_pkt   = sched_q.pop_front();
+      frame = new();
+      frame.pkt = next_pkt;
+      frame.dst_mac = cfg.dst_mac;
+      frame.src_mac = cfg.src_mac;
+      frame.ethertype = cfg.ethertype;
+      frame.seq = seq_expect[next_pkt.stream];
+      seq_expect[next_pkt.stream] = seq_expect[next_pkt.stream] + 16'd1;
+      frame.frame_bytes = 32 + 48 * int'(next_pkt.prb_count);
+      frame.beats = (frame.frame_bytes + 63) / 64;
+      frame.start = cycle;
+      frame.reads = 0;
+      frame.reading = 1'b1;
+      frame.killed = 1'b0;
+      frame.walk = 0;
+      frame.discard = new[frame.beats];
+      frame.carrier_k = 12 * slot_prbs[next_pkt.slot];
+      frame.first_offer = -1;
+      frame.ready_run = tready;
+      frames.push_back(frame);
+      frames_started++;
+      test_frames++;
+      // The contexts free the slot in the start cycle, seen from the next
+      if (kill_next_start) begin
+        add_ctx_event(cycle + 1, int'(next_pkt.ctx), 1'b0, 0);
+        kill_next_start = 1'b0;
       end
     end
+    started_before = next_valid;
     pkt_valid <= next_valid;
     pkt <= next_valid ? next_pkt : $bits(mfh_ul_pkt_t)'({$urandom, $urandom});
 
@@ -601,6 +609,7 @@ module tb_egress;
     burst_high = 1'b0;
     frames_started = 0;
     kill_next_start = 1'b0;
+    started_before = 1'b0;
     foreach (seq_expect[s]) seq_expect[s] = '0;
   endtask
 
@@ -865,10 +874,9 @@ module tb_egress;
     random_packets(30, 30);
     repeat (150) @(posedge clk);
     apply_reset(3);
-    // The first cycle after reset
-    pkt_valid = 1'b1;
-    pkt = make_pkt(0, 5, 3, 2);
-    sched_q.push_back(pkt);
+    // Queued before the first cycle after reset, so the packet starts as soon
+    // as pkt_ready allows
+    sched_q.push_back(make_pkt(0, 5, 3, 2));
     random_packets(20, 30);
     drain("egress_reset_mid_traffic");
     finish("egress_reset_mid_traffic");

@@ -26,14 +26,14 @@ module tb_ul_sched;
   logic                                                 desc_rd_valid;
   logic             [     UL_CTX_W-1:0]                 desc_rd_ctx;
   logic             [   UL_ENTRY_W-1:0]                 desc_rd_entry;
-  logic                                                 desc_rd_ready;
+  logic                                                 desc_rd_ack;
   mfh_ul_desc_t                                         desc_rd_data;
   logic                                                 sect_done;
   logic             [     UL_CTX_W-1:0]                 sect_done_ctx;
   logic             [   UL_ENTRY_W-1:0]                 sect_done_entry;
   logic             [  UL_CONTEXTS-1:0]                 busy;
   logic             [FRAME_BYTES_W-1:0]                 pace_bytes;
-  logic                                                 pace_ok;
+  logic             [      PACER_W-1:0]                 pace_level;
   logic                                                 pace_take;
   logic                                                 pkt_valid;
   logic                                                 pkt_ready;
@@ -51,14 +51,14 @@ module tb_ul_sched;
       .desc_rd_valid_o  (desc_rd_valid),
       .desc_rd_ctx_o    (desc_rd_ctx),
       .desc_rd_entry_o  (desc_rd_entry),
-      .desc_rd_ready_i  (desc_rd_ready),
+      .desc_rd_ack_i    (desc_rd_ack),
       .desc_rd_data_i   (desc_rd_data),
       .sect_done_o      (sect_done),
       .sect_done_ctx_o  (sect_done_ctx),
       .sect_done_entry_o(sect_done_entry),
       .busy_o           (busy),
       .pace_bytes_o     (pace_bytes),
-      .pace_ok_i        (pace_ok),
+      .pace_level_i     (pace_level),
       .pace_take_o      (pace_take),
       .pkt_valid_o      (pkt_valid),
       .pkt_ready_i      (pkt_ready),
@@ -73,7 +73,7 @@ module tb_ul_sched;
       .overhead_i    (cfg.pacer_overhead),
       .max_pkt_prbs_i(cfg_derived.max_pkt_prbs),
       .frame_bytes_i (pace_bytes),
-      .ok_o          (pace_ok),
+      .level_o       (pace_level),
       .take_i        (pace_take)
   );
 
@@ -112,18 +112,25 @@ module tb_ul_sched;
   // assignments.
   mfh_ul_desc_t desc_mem                                    [UL_CONTEXTS][UL_ENTRIES];
   int           cyc;
-  int unsigned  ready_pct;  // desc_rd_ready probability
+  int unsigned  ready_pct;  // probability that the descriptor port is free
   int unsigned  stall_pct;  // egress read stall probability
   int unsigned  hold_pct;  // egress not ready while idle
   logic         ready_r;
+  logic         ack_r;
   logic         stall_r;
-  logic         hold_r;
+  logic         pkt_ready_r;
   int           reads_left;
+  int           reads_next;
   logic         read_now;
 
-  assign desc_rd_ready = ready_r;
-  assign read_now      = reads_left > 0 && !stall_r;
-  assign pkt_ready     = !hold_r && (reads_left == 0 || (reads_left == 1 && read_now));
+  // The egress model reads from the cycle after a start is reported and is
+  // ready for the next start when at most two reads of earlier packets are
+  // left after the cycle, as the egress is
+  assign desc_rd_ack = ack_r;
+  assign read_now    = reads_left > 0 && !stall_r;
+  assign reads_next  = pkt_valid ? frame_beats(int'(pkt.prb_count)) + reads_left - int'(read_now)
+                                 : reads_left - int'(read_now);
+  assign pkt_ready   = pkt_ready_r;
 
   // MODEL STATE
   typedef struct {
@@ -136,12 +143,19 @@ module tb_ul_sched;
 
   entry_model_t entries[UL_CONTEXTS][UL_ENTRIES];
   int elig_since[UL_CONTEXTS];  // -1 while not eligible
+  int elig_before[UL_CONTEXTS];  // as it was in the cycle before
   int table_change_cyc;
-  longint bucket;
+  longint bucket;  // b(t) of the current cycle
+  longint prev_bucket;  // b(t - 1)
+  longint prev_now;  // block time of the cycle before
+  longint prev_rate;
+  longint prev_charge;  // of the packet offered in the cycle before
+  longint prev_cap;
   int errors;
   int late_count;
   int start_count;
   int gap_cycles;  // pkt_ready with work waiting and no start
+  bit gap_candidate;  // this cycle is idle unless a start is reported next
   int first_start_cyc;
   int last_start_cyc;
   int last_start_beats;
@@ -214,6 +228,8 @@ module tb_ul_sched;
   endfunction
 
   // CHECKS OF ONE PACKET START
+  // Made in the cycle the start is reported, against the start cycle's time,
+  // bucket and eligibility.
   task automatic check_start(input longint now);
     int c = int'(pkt.ctx);
     int s = int'(pkt.stream);
@@ -227,7 +243,10 @@ module tb_ul_sched;
       error($sformatf("start from context %0d that is not full", c));
       return;
     end
-    if (elig_since[c] < 0) error($sformatf("start from context %0d before UL_TX_OPEN", c));
+    if (elig_before[c] < 0) error($sformatf("start from context %0d before UL_TX_OPEN", c));
+    if (prev_bucket + prev_rate < prev_charge) begin
+      error($sformatf("start with bucket %0d and charge %0d", prev_bucket, prev_charge));
+    end
     if (now < longint'(ctx[c].start_ns) + longint'(cfg.ul_tx_open_ns)) begin
       error("start before S(n) + UL_TX_OPEN");
     end
@@ -252,13 +271,15 @@ module tb_ul_sched;
     end
     if (int'(pkt.prb_count) != count)
       error($sformatf("PRB count %0d, expected %0d", pkt.prb_count, count));
-    if (int'(pace_bytes) != frame_bytes(count)) error("pace_bytes is not the frame length");
+    if (prev_charge != charge_of(frame_bytes(count), int'(cfg.pacer_overhead))) begin
+      error("pace_bytes is not the frame length");
+    end
     if (now + start_lead_ns(count) > due_of(c, s)) error("start after its latest start");
 
     // Earliest deadline first among classes eligible for UL_CHOICE_LAT cycles
-    if (cyc - table_change_cyc >= int'(UL_CHOICE_LAT)) begin
+    if (cyc - 1 - table_change_cyc >= int'(UL_CHOICE_LAT)) begin
       for (int c2 = 0; c2 < UL_CONTEXTS; c2++) begin
-        if (elig_since[c2] < 0 || cyc - elig_since[c2] < int'(UL_CHOICE_LAT)) continue;
+        if (elig_before[c2] < 0 || cyc - 1 - elig_before[c2] < int'(UL_CHOICE_LAT)) continue;
         for (int s2 = 0; s2 < LAYERS; s2++) begin
           int e2 = head_entry(c2, s2);
           if ((c2 == c && s2 == s) || e2 < 0) continue;
@@ -296,9 +317,9 @@ module tb_ul_sched;
     if (late) error("late_o with a start");
 
     // Pacer window
-    window_cyc.push_back(cyc);
+    window_cyc.push_back(cyc - 1);
     window_bytes.push_back(longint'(frame_bytes(count) + int'(cfg.pacer_overhead)));
-    while (window_cyc[0] <= cyc - int'(WINDOW)) begin
+    while (window_cyc[0] <= cyc - 1 - int'(WINDOW)) begin
       void'(window_cyc.pop_front());
       void'(window_bytes.pop_front());
     end
@@ -314,8 +335,8 @@ module tb_ul_sched;
     end
 
     start_count++;
-    if (first_start_cyc < 0) first_start_cyc = cyc;
-    last_start_cyc   = cyc;
+    if (first_start_cyc < 0) first_start_cyc = cyc - 1;
+    last_start_cyc   = cyc - 1;
     last_start_beats = frame_beats(count);
     start_log_ctx.push_back(c);
     start_log_stream.push_back(s);
@@ -344,13 +365,15 @@ module tb_ul_sched;
   endtask
 
   // CYCLE MODEL
+  // A start is reported in the cycle after it, so the model checks it then
+  // and updates the bucket of the start cycle a cycle late.
   always @(posedge clk) begin
     longint now;
     logic   start;
     longint cap;
     cyc++;
     now   = longint'(block_time);
-    start = pkt_valid && pkt_ready;
+    start = pkt_valid;
 
     // Next block time, 3.125 ns per cycle
     block_time <= TIME_BASE + (longint'(cyc) * 3125) / 1000;
@@ -359,9 +382,20 @@ module tb_ul_sched;
       if (pkt_valid || desc_rd_valid || sect_done || late || pace_take) begin
         error("output active in reset");
       end
-      reads_left <= 0;
+      reads_left  <= 0;
+      pkt_ready_r <= 1'b0;
+      ack_r       <= 1'b0;
     end else begin
+      // Bucket of this cycle from the cycle before and its start
+      bucket = prev_bucket + prev_rate;
+      if (start) bucket -= prev_charge;
+      if (bucket > prev_cap) bucket = prev_cap;
+      if (!pace_take && longint'(pace_level) != bucket) begin
+        error($sformatf("pace_level %0d, bucket %0d", pace_level, bucket));
+      end
+
       // Eligibility as the specification defines it
+      elig_before = elig_since;
       for (int c = 0; c < UL_CONTEXTS; c++) begin
         if (!ctx_live(c)) elig_since[c] = -1;
         else if (elig_since[c] < 0 &&
@@ -372,51 +406,49 @@ module tb_ul_sched;
 
       // Pacer
       cap = 16 * longint'(frame_bytes(int'(cfg_derived.max_pkt_prbs)) + int'(cfg.pacer_overhead));
-      if (pace_ok != (bucket + longint'(cfg.pacer_rate) >= charge_of(
-              int'(pace_bytes), int'(cfg.pacer_overhead)
-          ))) begin
-        error($sformatf(
-              "pace_ok %0b with bucket %0d and charge %0d",
-              pace_ok,
-              bucket,
-              charge_of(
-                  int'(pace_bytes), int'(cfg.pacer_overhead)
-              )
-              ));
-      end
-      if (pace_take && !start) error("pace_take without a start");
-      if (pkt_valid && !busy[pkt.ctx]) error("offered packet without busy");
+      if (pace_take != start) error("pace_take without a reported start");
+      if (pkt_valid && !busy[pkt.ctx]) error("reported packet without busy");
 
-      if (start) check_start(now);
-      else if (sect_done) check_drop(now);
+      if (start) check_start(prev_now);
+      else if (sect_done) check_drop(prev_now);
       else if (late) error("late_o without sect_done");
 
-      if (count_gaps && !start && pkt_ready && first_start_cyc >= 0 && work_waiting()) begin
-        gap_cycles++;
-      end
+      // A cycle with pkt_ready high and work waiting is idle when no start
+      // is reported for it in the next cycle. A start is never made in the
+      // cycle after another.
+      if (gap_candidate && !start) gap_cycles++;
+      gap_candidate = count_gaps && !pace_take && pkt_ready && first_start_cyc >= 0 &&
+                      work_waiting();
 
       cap_history.push_back(cap / 16);
       if (cap_history.size() > int'(WINDOW) + 1) void'(cap_history.pop_front());
 
-      bucket = bucket + longint'(cfg.pacer_rate);
-      if (start) bucket -= charge_of(int'(pace_bytes), int'(cfg.pacer_overhead));
-      if (bucket > cap) bucket = cap;
+      prev_bucket = bucket;
+      prev_now    = now;
+      prev_rate   = longint'(cfg.pacer_rate);
+      prev_charge = charge_of(int'(pace_bytes), int'(cfg.pacer_overhead));
+      prev_cap    = cap;
 
       // Contexts clear pending one cycle after sect_done
       if (sect_done) pending[sect_done_ctx][sect_done_entry] <= 1'b0;
 
-      // Descriptor RAM, data in the cycle after the accepted read
-      if (desc_rd_valid && desc_rd_ready) desc_rd_data <= desc_mem[desc_rd_ctx][desc_rd_entry];
-      else desc_rd_data <= mfh_ul_desc_t'($urandom);
+      // Descriptor RAM, read once when the port is free and acknowledged
+      // with the data in the next cycle
+      if (desc_rd_valid && ready_r && !ack_r) begin
+        desc_rd_data <= desc_mem[desc_rd_ctx][desc_rd_entry];
+        ack_r        <= 1'b1;
+      end else begin
+        desc_rd_data <= mfh_ul_desc_t'($urandom);
+        ack_r        <= 1'b0;
+      end
 
       // Egress reads
-      if (start) reads_left <= frame_beats(int'(pkt.prb_count));
-      else if (read_now) reads_left <= reads_left - 1;
+      reads_left  <= reads_next;
+      pkt_ready_r <= (($urandom % 100) >= hold_pct) && reads_next <= 2;
     end
 
     ready_r <= ($urandom % 100) < ready_pct;
     stall_r <= ($urandom % 100) < stall_pct;
-    hold_r  <= ($urandom % 100) < hold_pct;
 
     if (cyc > int'(WATCHDOG)) begin
       $display("FAIL ul_sched_watchdog bench ran past %0d cycles", WATCHDOG);
@@ -430,10 +462,17 @@ module tb_ul_sched;
   task automatic clear_model();
     foreach (entries[c, e]) entries[c][e] = '{default: 0};
     foreach (elig_since[c]) elig_since[c] = -1;
+    foreach (elig_before[c]) elig_before[c] = -1;
     bucket           = 0;
+    prev_bucket      = 0;
+    prev_now         = 0;
+    prev_rate        = 0;
+    prev_charge      = 0;
+    prev_cap         = 0;
     late_count       = 0;
     start_count      = 0;
     gap_cycles       = 0;
+    gap_candidate    = 1'b0;
     first_start_cyc  = -1;
     last_start_cyc   = -1;
     last_start_beats = 0;
@@ -567,11 +606,12 @@ module tb_ul_sched;
     errors = 0;
     passed = 0;
     failed = 0;
-    reads_left <= 0;
-    block_time <= TIME_BASE;
-    ready_r    <= 1'b1;
-    stall_r    <= 1'b0;
-    hold_r     <= 1'b0;
+    reads_left  <= 0;
+    block_time  <= TIME_BASE;
+    ready_r     <= 1'b1;
+    ack_r       <= 1'b0;
+    stall_r     <= 1'b0;
+    pkt_ready_r <= 1'b0;
     clear_model();
     run_tests();
     $display("%0d passed, %0d failed", passed, failed);
