@@ -54,7 +54,7 @@ module tb_ul_ctx;
   logic                                              desc_rd_valid;
   logic            [   UL_CTX_W-1:0]                 desc_rd_ctx;
   logic            [ UL_ENTRY_W-1:0]                 desc_rd_entry;
-  logic                                              desc_rd_ready;
+  logic                                              desc_rd_ack;
   mfh_ul_desc_t                                      desc_rd_data;
   logic                                              sect_done;
   logic            [   UL_CTX_W-1:0]                 sect_done_ctx;
@@ -114,7 +114,7 @@ module tb_ul_ctx;
       .desc_rd_valid_i    (desc_rd_valid),
       .desc_rd_ctx_i      (desc_rd_ctx),
       .desc_rd_entry_i    (desc_rd_entry),
-      .desc_rd_ready_o    (desc_rd_ready),
+      .desc_rd_ack_o      (desc_rd_ack),
       .desc_rd_data_o     (desc_rd_data),
       .sect_done_i        (sect_done),
       .sect_done_ctx_i    (sect_done_ctx),
@@ -191,6 +191,7 @@ module tb_ul_ctx;
   int overrun_count;
   int store_cycles[$];
   logic ready_at_request[int];
+  bit ul_request_before;
   int abandon_cycle;
   mfh_rx_outcome_e expect_rsp[int];
   bit expect_any[int];  // either outcome, recorded in probe_outcome
@@ -243,8 +244,10 @@ module tb_ul_ctx;
         if (expect_any.exists(cycle)) expect_any.delete(cycle);
       end
 
-      // A stored descriptor holds the RAM port, so no read is taken with it
-      if (st_req.valid && st_req.ul) ready_at_request[cycle] = desc_rd_ready;
+      // A stored descriptor holds the RAM port, so no read is taken with it.
+      // A read made in the request cycle would be acknowledged in the next.
+      if (ul_request_before) ready_at_request[cycle-1] = desc_rd_ack;
+      ul_request_before = st_req.valid && st_req.ul;
 
       // Full contexts sit on FULL slots, one each
       for (int c = 0; c < UL_CONTEXTS; c++) begin
@@ -337,6 +340,7 @@ module tb_ul_ctx;
     expect_rsp.delete();
     expect_any.delete();
     store_cycles.delete();
+    ul_request_before = 1'b0;
     ready_at_request.delete();
     incomplete_count = 0;
     late_count       = 0;
@@ -497,21 +501,23 @@ module tb_ul_ctx;
     end
   endtask
 
-  // Scheduler model: reads one descriptor through the handshake
+  // Scheduler model: holds a descriptor read until it is acknowledged and
+  // takes the data in the acknowledge cycle
   task automatic read_desc(input int c, input int entry, output mfh_ul_desc_t data);
-    bit accepted;
+    bit acked;
     desc_rd_valid = 1'b1;
     desc_rd_ctx   = UL_CTX_W'(c);
     desc_rd_entry = UL_ENTRY_W'(entry);
-    // Ready is sampled at the closing edge, after every driver of the cycle
-    accepted      = 1'b0;
-    while (!accepted) begin
-      @(posedge clk);
-      accepted = desc_rd_ready;
+    acked         = 1'b0;
+    data          = '0;
+    while (!acked) begin
       @(negedge clk);
+      if (desc_rd_ack) begin
+        acked = 1'b1;
+        data  = desc_rd_data;
+      end
     end
     desc_rd_valid = 1'b0;
-    data          = desc_rd_data;
   endtask
 
   task automatic finish_section(input int c, input int entry);

@@ -515,17 +515,19 @@ task automatic test_expiry_at_last_column();
   end
 endtask
 
-// Waits for the release of one slot and finishes a section in that cycle
+// Waits for the release of one slot and finishes a section whose last
+// packet starts in that cycle. The scheduler reports it in the next cycle.
 task automatic finish_on_release(input int slot, input int c, input int entry, input int limit,
                                  output bit seen);
   seen = 1'b0;
   for (int i = 0; i < limit && !seen; i++) begin
-    if (ring_release && ring_release_slot == 2'(slot)) begin
-      seen            = 1'b1;
-      sect_done       = 1'b1;
-      sect_done_ctx   = UL_CTX_W'(c);
-      sect_done_entry = UL_ENTRY_W'(entry);
-    end
+    if (ring_release && ring_release_slot == 2'(slot)) seen = 1'b1;
+    step();
+  end
+  if (seen) begin
+    sect_done       = 1'b1;
+    sect_done_ctx   = UL_CTX_W'(c);
+    sect_done_entry = UL_ENTRY_W'(entry);
     step();
     sect_done = 1'b0;
   end
