@@ -176,11 +176,17 @@ module mfh_ul_ctx
   logic [UL_CONTEXTS-1:0]            ctx_open;
   logic [UL_CONTEXTS-1:0][PRB_W-1:0] ctx_prbs;
   logic [UL_CONTEXTS-1:0]            retire_sel;
+  logic [   UL_SLOTS-1:0]            slot_full;
 
+  // A slot is FULL exactly while a full context holds it
   always_comb begin
+    slot_full = '0;
     for (int c = 0; c < UL_CONTEXTS; c++) begin
       ctx_open[c] = (state_q[c] == CTX_OPEN) && !expired_q[c];
       ctx_prbs[c] = cfg_q[c].prbs;
+      for (int slot = 0; slot < UL_SLOTS; slot++) begin
+        if ((state_q[c] == CTX_FULL) && (slot_q[c] == 2'(slot))) slot_full[slot] = 1'b1;
+      end
     end
   end
 
@@ -196,6 +202,7 @@ module mfh_ul_ctx
       .ctx_symbol_i       (symbol_q),
       .ctx_prbs_i         (ctx_prbs),
       .ctx_free_i         (retire_sel),
+      .slot_full_i        (slot_full),
       .abandon_i          (ev_abandon_i),
       .claim_o            (claim),
       .claim_ctx_o        (claim_ctx),
@@ -236,7 +243,9 @@ module mfh_ul_ctx
   // RETIRE
   // One context per cycle leaves by expiry or drain. The release port goes
   // to an overrun first, because the new symbol's column 0 is already on its
-  // way. A context that needs the port while an overrun holds it waits.
+  // way. A context that needs the port while an overrun holds it waits. The
+  // ring requests do not wait for an abandon, which frees every context and
+  // takes priority in the ring.
   logic [UL_CONTEXTS-1:0] victim;
   logic [UL_CONTEXTS-1:0] drained;
   logic [UL_CONTEXTS-1:0] needs_port;
@@ -244,6 +253,7 @@ module mfh_ul_ctx
   logic [UL_CONTEXTS-1:0] freeing;
   logic [   UL_CTX_W-1:0] retire_ctx;
   logic [   UL_CTX_W-1:0] victim_ctx;
+  logic                   retire_any;
   logic                   retire;
   logic [            1:0] retire_slot;
 
@@ -263,8 +273,9 @@ module mfh_ul_ctx
     for (int c = UL_CONTEXTS - 1; c >= 0; c--) begin
       if (eligible[c]) retire_ctx = UL_CTX_W'(c);
     end
-    retire = (|eligible) && !ev_abandon_i;
-    if (retire) retire_sel[retire_ctx] = 1'b1;
+    retire_any = |eligible;
+    retire = retire_any && !ev_abandon_i;
+    if (retire_any) retire_sel[retire_ctx] = 1'b1;
     retire_slot = (state_q[retire_ctx] == CTX_FULL) ? slot_q[retire_ctx] : landing_slot;
   end
 
@@ -275,7 +286,7 @@ module mfh_ul_ctx
     end
   end
 
-  assign ring_release_o      = !ev_abandon_i && (overrun || (retire && needs_port[retire_ctx]));
+  assign ring_release_o      = overrun || (retire_any && needs_port[retire_ctx]);
   assign ring_release_slot_o = overrun ? overrun_slot : retire_slot;
   assign ring_abandon_o      = ev_abandon_i;
 
@@ -372,8 +383,8 @@ module mfh_ul_ctx
     if (!rst_ni) desc_ack_q <= 1'b0;
     else desc_ack_q <= desc_read;
   end
-  assign ram_en          = store || desc_read;
-  assign ram_addr        = store ? {req_ctx, req_entry} : {desc_rd_ctx_i, desc_rd_entry_i};
+  assign ram_en   = store || desc_read;
+  assign ram_addr = store ? {req_ctx, req_entry} : {desc_rd_ctx_i, desc_rd_entry_i};
 
   always_comb begin
     ram_wdata.section   = st_req_i.section;

@@ -17,6 +17,7 @@ module mfh_ul_intake
     input  logic [UL_CONTEXTS-1:0][SYM_W-1:0] ctx_symbol_i,
     input  logic [UL_CONTEXTS-1:0][PRB_W-1:0] ctx_prbs_i,
     input  logic [UL_CONTEXTS-1:0]            ctx_free_i,      // freed by the contexts this cycle
+    input  logic [   UL_SLOTS-1:0]            slot_full_i,     // held by a full context
     input  logic                              abandon_i,
     output logic                              claim_o,
     output logic [   UL_CTX_W-1:0]            claim_ctx_o,
@@ -131,11 +132,39 @@ module mfh_ul_intake
     end
   end
 
+  // RING POINTER
+  // The ring allocates in order and takes every request made outside an
+  // abandon, so its pointer is followed here. This and slot_full_i keep the
+  // ring's outputs off the paths back into its requests.
+  logic [1:0] alloc_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_slot_q <= '0;
+    end else if (ring_alloc_o && !abandon_i) begin
+      alloc_slot_q <= (alloc_slot_q == 2'(UL_SLOTS - 1)) ? '0 : alloc_slot_q + 2'd1;
+    end
+  end
+
+  // An abandon stops the intake's own state, but the ring requests and
+  // writes do not wait for it. The ring gives the abandon priority, and the
+  // buffer drops a write to a slot that is not FILLING.
+  logic first_hit;
+  logic alloc_slot_full;
+
+  always_comb begin
+    alloc_slot_full = 1'b0;
+    for (int slot = 0; slot < UL_SLOTS; slot++) begin
+      if (alloc_slot_q == 2'(slot)) alloc_slot_full = slot_full_i[slot];
+    end
+  end
+
   assign first      = beat_valid_q && beat_first_q;
   assign column     = beat_valid_q && !beat_first_q;
-  assign start      = first && (|hit) && !abandon_i;
+  assign first_hit  = first && (|hit);
+  assign start      = first_hit && !abandon_i;
   assign need_alloc = start && !own_q;
-  assign new_slot   = own_q ? own_slot_q : ring_alloc_slot_i;
+  assign new_slot   = own_q ? own_slot_q : alloc_slot_q;
 
   // SYMBOL END
   // A filling symbol ends early when a new first beat arrives or when its
@@ -166,8 +195,8 @@ module mfh_ul_intake
   assign claim_ctx_o    = hit_ctx;
   assign drop_o         = (phase_q == PHASE_FILL) && first && !fill_freed;
   assign drop_ctx_o     = fill_ctx_q;
-  assign overrun_o      = need_alloc && (slot_state_i[ring_alloc_slot_i] == SLOT_FULL);
-  assign overrun_slot_o = ring_alloc_slot_i;
+  assign overrun_o      = first_hit && !own_q && alloc_slot_full;
+  assign overrun_slot_o = alloc_slot_q;
 
   // NEXT STATE
   always_comb begin
@@ -258,7 +287,7 @@ module mfh_ul_intake
   assign advance             = land_q[CTB_WR_LAT-1] && !land_cancel;
   assign ring_alloc_o        = alloc_q;
   assign ring_alloc_symbol_o = alloc_symbol_q;
-  assign ring_advance_o      = advance;
+  assign ring_advance_o      = land_q[CTB_WR_LAT-1] && !ctx_free_i[land_ctx_q];
   assign ring_advance_slot_o = land_slot_q;
   assign complete_o          = advance;
   assign complete_ctx_o      = land_ctx_q;
@@ -270,9 +299,9 @@ module mfh_ul_intake
   assign landing_slot_o      = land_slot_q;
 
   // COLUMN WRITES
-  assign wr_valid_o          = start || (column && (phase_q == PHASE_FILL));
-  assign wr_slot_o           = start ? new_slot : own_slot_q;
-  assign wr_k_o              = start ? '0 : KS_W'(column_q);
+  assign wr_valid_o          = first_hit || (column && (phase_q == PHASE_FILL));
+  assign wr_slot_o           = first_hit ? new_slot : own_slot_q;
+  assign wr_k_o              = first_hit ? '0 : KS_W'(column_q);
   assign wr_lane_en_o        = '1;
   assign wr_data_o           = beat_data_q;
 
@@ -320,6 +349,10 @@ module mfh_ul_intake
               !ring_alloc_o || abandon_i || (slot_state_i[ring_alloc_slot_i] == SLOT_FREE), clk_i,
               rst_ni)
   `MFH_ASSERT(AllocTaken, !ring_alloc_o || abandon_i || ring_alloc_ok_i, clk_i, rst_ni)
+  `MFH_ASSERT(PointerFollowed, alloc_slot_q == ring_alloc_slot_i, clk_i, rst_ni)
+  `MFH_ASSERT(FullSlotSeen,
+              !need_alloc || (alloc_slot_full == (slot_state_i[alloc_slot_q] == SLOT_FULL)), clk_i,
+              rst_ni)
   `MFH_ASSERT(PointerFreeOrFull, !need_alloc || pointer_usable, clk_i, rst_ni)
   `MFH_ASSERT(OwnSlotFilling, !own_q || alloc_q || (slot_state_i[own_slot_q] == SLOT_FILLING),
               clk_i, rst_ni)
