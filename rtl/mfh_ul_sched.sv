@@ -158,11 +158,7 @@ module mfh_ul_sched
   logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] retired_q;
   logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] pending_free;
 
-  always_comb begin
-    done_now = '0;
-    done_now[offer_q.ctx][offer_q.entry] = done;
-    pending_free = pending_i & ~retired_q;
-  end
+  assign pending_free = pending_i & ~retired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,6 +291,11 @@ module mfh_ul_sched
   assign start = offer_go && pkt_ready_i;
   assign drop = offer_state_q == OFFER_READY && offer_alive && late_now;
   assign done = drop || (start && offer_q.last);
+
+  always_comb begin
+    done_now = '0;
+    done_now[offer_q.ctx][offer_q.entry] = done;
+  end
 
   // A formed packet moves up when the offer is empty or leaves this cycle
   assign handover = form_state_q == FORM_STAGED && form_alive && !form_stale &&

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 9
+cover: depth 16
 cover: vcd off
 
 [engines]

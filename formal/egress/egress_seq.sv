@@ -78,6 +78,24 @@ module egress_seq
       .killed_o       (killed)
   );
 
+  // The scheduler starts only in a cycle with pkt_ready high and never in
+  // the cycle after a start, and reports each start in the next cycle
+  logic pkt_ready_seen_q;
+  logic pkt_valid_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkt_ready_seen_q <= 1'b0;
+      pkt_valid_seen_q <= 1'b0;
+    end else begin
+      pkt_ready_seen_q <= pkt_ready;
+      pkt_valid_seen_q <= pkt_valid_i;
+    end
+  end
+
+  StartOnReady :
+  assume property (@(posedge clk_i) (!pkt_valid_i || (pkt_ready_seen_q && !pkt_valid_seen_q)));
+
   // READ PORT
   // Credit as the UL buffer gives it: granted while fewer than six reads
   // are held or in flight, from a register. A beat may be shown at any time
@@ -149,12 +167,12 @@ module egress_seq
   cover property (@(posedge clk_i) (rst_ni && take && tlast && tuser));
 
   // INDUCTION STRENGTHENING
-  // Every header between the scheduler handshake and the port, in order,
+  // Every header between the reported start and the port, in order,
   // carries the next number of its stream, the last one seq_q - 1. The
   // position ahead of the head frame ends a frame exactly when the head
   // frame is at its first beat. The module asserts the same for every
   // stream in simulation.
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 5;
   localparam int unsigned OUT_DEPTH = 3;
 
   logic in_flight_ok;
@@ -164,13 +182,19 @@ module egress_seq
     logic [      3:0] rank;  // headers of the watched stream so far
     logic [      7:0] header_stream;
     logic [SEQ_W-1:0] header_seq;
-    logic [      1:0] entry;
-    logic [      1:0] head;
+    logic [      2:0] entry;
+    logic [      2:0] head;
 
     head = dut.queue_head_q;
-    in_flight_ok = (3'(dut.out_count_q) + 3'(dut.asm_valid_q) <= 3'(OUT_DEPTH));
+    in_flight_ok = (dut.out_count_q <= 2'(OUT_DEPTH));
+    in_flight_ok &= !dut.pkt_ready_q || ((dut.queue_count_q != 3'(QUEUE_DEPTH)) && !dut.wait_valid_q);
+    in_flight_ok &= !pkt_ready_seen_q || pkt_valid_seen_q
+        || ((dut.queue_count_q != 3'(QUEUE_DEPTH)) && !dut.wait_valid_q);
     in_flight_ok &= (dut.queue_count_q <= 3'(QUEUE_DEPTH));
-    in_flight_ok &= (dut.queue_tail_q == dut.queue_head_q + 2'(dut.queue_count_q));
+    in_flight_ok &= (head < 3'(QUEUE_DEPTH)) && (dut.queue_tail_q < 3'(QUEUE_DEPTH));
+    in_flight_ok &= (4'(dut.queue_tail_q) == ((4'(head) + 4'(dut.queue_count_q) >= 4'(QUEUE_DEPTH))
+                     ? 4'(head) + 4'(dut.queue_count_q) - 4'(QUEUE_DEPTH)
+                     : 4'(head) + 4'(dut.queue_count_q)));
     in_flight_ok &= (dut.queue_count_q != '0) ? (dut.beat_q < dut.queue_q[head].beats)
                                               : (dut.beat_q == '0);
 
@@ -195,22 +219,11 @@ module egress_seq
         edge_before = dut.out_last_q[index];
       end
     end
-    if (dut.asm_valid_q) begin
-      header_stream = dut.asm_data_q[8*HDR_OFS_STREAM+:8];
-      header_seq = {dut.asm_data_q[8*HDR_OFS_SEQ+:8], dut.asm_data_q[8*(HDR_OFS_SEQ+1)+:8]};
-      if (edge_before) begin
-        in_flight_ok &= (header_stream[7:LAYER_W] == '0);
-        if (header_stream == 8'(watch_i)) begin
-          in_flight_ok &= (header_seq == expect_q + SEQ_W'(rank));
-          rank = rank + 4'd1;
-        end
-      end
-      edge_before = dut.asm_last_q;
-    end
     in_flight_ok &= (edge_before == (dut.beat_q == '0));
 
     for (int index = 0; index < QUEUE_DEPTH; index++) begin
-      entry = head + 2'(index);
+      entry = (4'(head) + 4'(index) >= 4'(QUEUE_DEPTH)) ? 3'(4'(head) + 4'(index) - 4'(QUEUE_DEPTH))
+                                                        : 3'(4'(head) + 4'(index));
       if (3'(index) < dut.queue_count_q) begin
         in_flight_ok &= (dut.queue_q[entry].beats != '0);
         in_flight_ok &= (dut.queue_q[entry].hdr.stream[7:LAYER_W] == '0);
