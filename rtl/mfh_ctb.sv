@@ -28,6 +28,8 @@ module mfh_ctb
     output mfh_slot_state_e [SLOTS-1:0]            slot_state_o,
     output logic            [SLOTS-1:0][SYM_W-1:0] slot_symbol_o,
     output logic            [      2:0]            abandoned_o,
+    output logic                                   alloc_free_o,
+    output logic            [      2:0]            occupancy_o,
     output logic                                   ready_o,
 
     // Write port
@@ -99,6 +101,8 @@ module mfh_ctb
       .slot_state_o  (slot_state),
       .slot_symbol_o (slot_symbol_o),
       .abandoned_o   (abandoned_o),
+      .alloc_free_o  (alloc_free_o),
+      .occupancy_o   (occupancy_o),
       .ready_o       (ready_o),
       .clear_o       (clear),
       .clear_addr_o  (clear_addr)

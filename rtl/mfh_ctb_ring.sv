@@ -23,6 +23,8 @@ module mfh_ctb_ring
     output mfh_slot_state_e [SLOTS-1:0]            slot_state_o,
     output logic            [SLOTS-1:0][SYM_W-1:0] slot_symbol_o,
     output logic            [      2:0]            abandoned_o,
+    output logic                                   alloc_free_o,
+    output logic            [      2:0]            occupancy_o,
     output logic                                   ready_o,
 
     output logic [   SLOTS-1:0] clear_o,
@@ -55,7 +57,8 @@ module mfh_ctb_ring
   logic                                      pointer_free;
 
   assign pointer_free = (pointer_q < 2'(SLOTS)) && (state_q[pointer_q] == SLOT_FREE);
-  assign alloc_ok_o   = alloc_i && !abandon_i && ready_q && pointer_free;
+  assign alloc_free_o = ready_q && pointer_free;
+  assign alloc_ok_o   = alloc_i && !abandon_i && alloc_free_o;
   assign alloc_slot_o = pointer_q;
 
   always_comb begin
@@ -98,6 +101,14 @@ module mfh_ctb_ring
   end
 
   assign abandoned_o = abandon_count;
+
+  // Slots an abandon would take
+  always_comb begin
+    occupancy_o = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      occupancy_o = occupancy_o + 3'(occupied[slot]);
+    end
+  end
 
   // READY
   // Rises once the clear after reset has finished and then stays high

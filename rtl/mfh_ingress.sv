@@ -15,6 +15,7 @@ module mfh_ingress
     input  logic             [   SYM_W-1:0] next_open_symbol_i,
     input  logic                            next_open_valid_i,
     input  mfh_dl_ctx_t      [DL_SLOTS-1:0] dl_ctx_i,
+    input  mfh_slot_state_e  [DL_SLOTS-1:0] slot_state_i,
     output mfh_st_req_t                     st_req_o,
     input  mfh_st_rsp_t                     st_rsp_i,
     output logic                            wr_valid_o,
@@ -120,11 +121,24 @@ module mfh_ingress
     end
   end
 
+  // A context is live only while its slot is RECEIVING. The slot state comes
+  // from the buffer's registers and is applied here rather than in the
+  // section table, so that it reaches the ingress through no other unit.
+  mfh_dl_ctx_t [DL_SLOTS-1:0] dl_ctx;
+
+  always_comb begin
+    for (int s = 0; s < DL_SLOTS; s++) begin
+      dl_ctx[s]       = dl_ctx_i[s];
+      dl_ctx[s].valid = dl_ctx_i[s].valid && (slot_state_i[s] == SLOT_RECEIVING);
+      dl_ctx[s].open  = dl_ctx_i[s].open && (slot_state_i[s] == SLOT_RECEIVING);
+    end
+  end
+
   // Window state is sampled in the cycle of the first beat
   always_ff @(posedge clk_i) begin
     in_data_q            <= s_axis_tdata_i;
     in_keep_q            <= s_axis_tkeep_i;
-    in_ctx_q             <= dl_ctx_i;
+    in_ctx_q             <= dl_ctx;
     in_running_q         <= running_i;
     in_next_open_q       <= next_open_symbol_i;
     in_next_open_valid_q <= next_open_valid_i;
@@ -467,7 +481,7 @@ module mfh_ingress
     return live;
   endfunction
 
-  assign cut   = cur_cut || !context_live(dl_ctx_i, cur_slot, cur_symbol);
+  assign cut   = cur_cut || !context_live(dl_ctx, cur_slot, cur_symbol);
   assign write = due && !cut;
 
   // Cut while REs of its range are still to come, in a beat or in a stall
@@ -475,7 +489,7 @@ module mfh_ingress
   logic frame_waiting;
   logic cut_count;
 
-  assign frame_live = context_live(dl_ctx_i, frame_slot_q, frame_symbol_q);
+  assign frame_live = context_live(dl_ctx, frame_slot_q, frame_symbol_q);
   assign frame_waiting = frame_open_q && frame_uplane_q && (frame_outcome_q == RX_ACCEPT_U)
       && (frame_remaining_q > 0);
   assign cut_count = beat.valid ? (due && cut && !cur_cut)

@@ -88,7 +88,8 @@ module mfh_sect_table
     end
   end
 
-  assign dl_ctx_o = ctx_live;
+  // The ingress applies the slot state to its own copy
+  assign dl_ctx_o = ctx_q;
 
   // REQUEST STAGE
   // A descriptor is stored, or a U-plane packet's descriptor read, in the

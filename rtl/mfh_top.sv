@@ -160,6 +160,8 @@ module mfh_top
   mfh_slot_state_e [DL_SLOTS-1:0]            dl_slot_state;
   logic            [DL_SLOTS-1:0][SYM_W-1:0] dl_slot_symbol;
   logic            [         2:0]            dl_ring_abandoned;
+  logic                                      dl_alloc_free;
+  logic            [         2:0]            dl_occupancy;
   logic                                      dl_wr_valid;
   logic            [         1:0]            dl_wr_slot;
   logic            [ LAYER_W-1:0]            dl_wr_layer;
@@ -195,6 +197,8 @@ module mfh_top
       .slot_state_o   (dl_slot_state),
       .slot_symbol_o  (dl_slot_symbol),
       .abandoned_o    (dl_ring_abandoned),
+      .alloc_free_o   (dl_alloc_free),
+      .occupancy_o    (dl_occupancy),
       .ready_o        (dl_ring_ready),
       .wr_valid_i     (dl_wr_valid),
       .wr_slot_i      (dl_wr_slot),
@@ -214,6 +218,16 @@ module mfh_top
       .rd_discard_o   (dl_rd_discard)
   );
 
+  // DL ALLOCATION ANSWER
+  // Formed here from the ring's registers exactly as the ring forms it, so
+  // that the timebase's events reach the section table, the UL contexts and
+  // the counters through no other unit
+  logic       dl_open_ok;
+  logic [2:0] dl_abandon_count;
+
+  assign dl_open_ok       = ev_dl_open.valid && !ev_abandon && dl_alloc_free;
+  assign dl_abandon_count = ev_abandon ? dl_occupancy : '0;
+
   // SECTION TABLE
   mfh_dl_ctx_t [DL_SLOTS-1:0] dl_ctx;
   mfh_st_req_t                st_req;
@@ -228,7 +242,7 @@ module mfh_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .ev_dl_open_i     (ev_dl_open),
-      .dl_open_ok_i     (dl_alloc_ok),
+      .dl_open_ok_i     (dl_open_ok),
       .dl_open_slot_i   (dl_alloc_slot),
       .ev_dl_close_i    (ev_dl_close),
       .play_start_i     (play_start),
@@ -260,6 +274,7 @@ module mfh_top
       .next_open_symbol_i(next_open_symbol),
       .next_open_valid_i (next_open_valid),
       .dl_ctx_i          (dl_ctx),
+      .slot_state_i      (dl_slot_state),
       .st_req_o          (st_req),
       .st_rsp_i          (st_rsp),
       .wr_valid_o        (dl_wr_valid),
@@ -311,12 +326,12 @@ module mfh_top
   // DOWNLINK COUNTER EVENTS
   logic [2:0] open_abandoned;
 
-  assign open_abandoned = {2'b00, ev_dl_open.valid & ~dl_alloc_ok};
+  assign open_abandoned = {2'b00, ev_dl_open.valid & ~dl_open_ok};
 
   always_comb begin
     dl_cnt_ev            = ingress_cnt_ev;
     dl_cnt_ev.dl_missing = dl_missing;
-    dl_cnt_ev.abandoned  = tb_abandoned + dl_ring_abandoned + playout_abandoned + open_abandoned;
+    dl_cnt_ev.abandoned  = tb_abandoned + dl_abandon_count + playout_abandoned + open_abandoned;
     dl_cnt_ev.dl_played  = playout_played;
     dl_cnt_ev.time_step  = tb_step;
   end
@@ -334,6 +349,8 @@ module mfh_top
   logic            [            1:0]                 ul_release_slot;
   logic                                              ul_abandon;
   logic            [            2:0]                 ul_ring_abandoned;
+  logic                                              ul_alloc_free;
+  logic            [            2:0]                 ul_occupancy;
   logic                                              ul_ring_ready;
   logic                                              ul_wr_valid;
   logic            [            1:0]                 ul_wr_slot;
@@ -361,7 +378,7 @@ module mfh_top
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .ev_dl_open_i       (ev_dl_open),
-      .dl_open_ok_i       (dl_alloc_ok),
+      .dl_open_ok_i       (dl_open_ok),
       .ev_dl_open_start_i (ev_dl_open_start),
       .ev_abandon_i       (ev_abandon),
       .block_time_ahead_i (block_time_ahead),
@@ -436,6 +453,8 @@ module mfh_top
       .slot_state_o   (ul_slot_state),
       .slot_symbol_o  (ul_slot_symbol),
       .abandoned_o    (ul_ring_abandoned),
+      .alloc_free_o   (ul_alloc_free),
+      .occupancy_o    (ul_occupancy),
       .ready_o        (ul_ring_ready),
       .wr_valid_i     (ul_wr_valid),
       .wr_slot_i      (ul_wr_slot),
@@ -549,9 +568,10 @@ module mfh_top
   // Outputs that no unit reads. The UL ring never clears, so its ready and
   // abandon count carry nothing. It takes the abandon from the timebase
   // itself rather than through the UL contexts, which keeps that path
-  // inside two units.
+  // inside two units. The DL ring's own answer and count are formed above.
   logic unused_ring;
   assign unused_ring = ^{ul_ring_abandoned, ul_ring_ready, ev_sym_start, ev_playout.cfg,
-                         cfg_pending_derived, ul_abandon};
+                         cfg_pending_derived, ul_abandon, ul_alloc_free, ul_occupancy, dl_alloc_ok,
+                         dl_ring_abandoned};
 
 endmodule

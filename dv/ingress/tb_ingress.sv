@@ -60,6 +60,7 @@ module tb_ingress;
       .next_open_symbol_i(next_open_symbol),
       .next_open_valid_i (next_open_valid),
       .dl_ctx_i          (dl_ctx),
+      .slot_state_i      (slot_state),
       .st_req_o          (st_req),
       .st_rsp_i          (st_rsp),
       .wr_valid_o        (wr_valid),
