@@ -1195,12 +1195,11 @@ Uplink unit interfaces
 ----------------------
 
 These internal interfaces are fixed in ``mfh_pkg`` and wired in
-``mfh_top``. They are not visible at the block's ports. Each signal that one
-of the scheduler, the pacer and the egress sends to another unit comes
-straight from a register, and each signal they take from another unit ends
-in their own registers without reaching an output, so that no path between
-flops crosses more than one unit boundary (``make synth-paths``). A packet's
-start cycle is therefore known to the egress and the pacer one cycle later.
+``mfh_top``. They are not visible at the block's ports. No signal that an
+uplink unit takes from another unit reaches one of its outputs to a third
+unit, or back, without passing a register, so that no path between flops
+crosses more than one unit boundary (``make synth-paths``). A packet's start
+cycle is therefore known to the egress and the pacer one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -1217,9 +1216,12 @@ start cycle is therefore known to the egress and the pacer one cycle later.
      - answered two cycles after the request, like the DL section table,
        which answers only DL requests
    * - UL contexts, UL buffer ring
-     - alloc, advance, release
+     - alloc, advance, release, column writes
      - the contexts own every ring request except the abandon. A slot turns
-       FULL only once its ``K``-th column has reached the banks
+       FULL only once its ``K``-th column has reached the banks. The contexts
+       follow the ring's pointer in a register of their own and take a slot's
+       FULL state from their full contexts. Requests and writes made in the
+       cycle of an abandon are ignored by the ring or dropped by the buffer
    * - UL contexts, scheduler and egress
      - ``ctx[4]`` (``mfh_ul_ctx_t``), ``pending[4][64]``
      - registered. ``full`` drops no later than the cycle the slot leaves
@@ -1254,9 +1256,9 @@ start cycle is therefore known to the egress and the pacer one cycle later.
    * - egress, UL buffer
      - row read request and read data
      - the egress issues the first read of a packet two cycles after its
-       start and the others in order. It sees a kill one cycle after the
-       contexts free the slot, and issues no read after that. A read made in
-       that cycle reaches a released slot and comes back as zero with the
+       start and the others in order. It sees a kill in the cycle after the
+       contexts free the slot and issues no read after that cycle. A read
+       made in it reaches a released slot and comes back as zero with the
        discard flag. The scheduler holds ``busy[c]`` from the packet's offer
        to the cycle its start is reported, and the egress from there until
        its last read has passed the bank stage

@@ -291,6 +291,161 @@ configuration check come from the symbol index through the offset table
 multiplexer and the rule compare into the register enables, not from its
 sums. These are ideal-wire figures, and placement will add wire delay.
 
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out each unit alone with 30% of the period budgeted on
+every port, which holds only while no path between flops runs
+combinationally through a unit from one neighbour to another, or back to
+the same one. ``make synth-paths`` finds every such path on the RTL. Yosys
+reads the design through slang with ``SYNTHESIS`` defined and the RAM
+macros as black boxes, keeps each instance in ``PNR_UNITS`` as a module of
+its own with everything below it flattened, maps every gate to a
+fine-grained cell and writes the netlist as JSON. ``syn/unit_paths.py`` then
+finds, bit by bit, which outputs of each unit depend combinationally on
+which of its inputs, and chains these feed-throughs through the wiring of
+``mfh_top``. A path is counted when it leaves a unit output driven by a flop
+or a macro, passes at least one feed-through of another unit and ends at an
+input that reaches a flop or a macro. Paths that start or end at the
+block's own ports are not counted. The target prints one line per
+feed-through with the units on either side, writes every path to
+``build/paths/unit_paths.rpt`` and fails on any path, and on a netlist it
+cannot read (an unknown cell type, a combinational loop, a missing unit).
+It takes about two minutes and 1 GB.
+
+.. list-table:: make synth-paths
+   :header-rows: 1
+
+   * - tree
+     - feed-throughs between units
+     - paths through two or more boundaries
+   * - before the changes below
+     - 95
+     - 198
+   * - now
+     - 39
+     - 65
+
+The first run found these feed-throughs, listed by unit and input.
+
+.. list-table:: Feed-throughs found by the first run
+   :header-rows: 1
+
+   * - unit
+     - input
+     - outputs
+     - driven by
+     - loads
+     - now
+   * - ``u_ul_sched``
+     - ``pace_ok_i``, ``pkt_ready_i``, ``ctx_i``, ``block_time_i``,
+       ``cfg_active_i``, ``cfg_derived_i``
+     - ``pkt_valid_o``, ``pkt_o``, ``sect_done_o``, ``pace_take_o``,
+       ``late_o``
+     - pacer, egress, UL contexts, timebase, registers
+     - egress, pacer, UL contexts, registers
+     - registered
+   * - ``u_pacer``
+     - ``frame_bytes_i``, ``rate_i``, ``overhead_i``
+     - ``ok_o``
+     - scheduler, registers
+     - scheduler
+     - registered
+   * - ``u_egress``
+     - ``pkt_valid_i``, ``pkt_i``, ``ctx_i``, ``rd_ready_i``,
+       ``rd_data_valid_i``
+     - ``busy_o``, ``pkt_ready_o``, ``rd_valid_o``
+     - scheduler, UL contexts, UL buffer
+     - UL contexts, scheduler, UL buffer
+     - registered
+   * - ``u_ul_ctx``
+     - ``busy_i``
+     - ring release and advance
+     - scheduler, egress
+     - UL buffer
+     - registered
+   * - ``u_ul_ctx``
+     - ``st_req_i``
+     - ``desc_rd_ready_o``
+     - ingress
+     - scheduler
+     - removed
+   * - ``u_ul_ctx``
+     - ``ring_alloc_slot_i``, ``slot_state_i``, ``ev_abandon_i``
+     - ring requests, column writes, ``ring_abandon_o``
+     - UL buffer, timebase
+     - UL buffer
+     - removed
+   * - ``u_timebase``
+     - ``enable_i``
+     - every ``ev_*`` output
+     - registers
+     - DL and UL buffers, section table, play-out, UL contexts,
+       registers
+     - remains
+   * - ``u_dl_ctb``
+     - ``alloc_i``, ``abandon_i``
+     - ``alloc_ok_o``, ``abandoned_o``
+     - timebase
+     - section table, UL contexts, registers
+     - removed
+   * - ``u_sect_table``
+     - ``slot_state_i``
+     - ``dl_ctx_o``
+     - DL buffer
+     - ingress
+     - removed
+   * - ``u_playout``
+     - ``ev_prefetch_i``, ``ev_playout_i``, ``ev_abandon_i``,
+       ``slot_state_i``, ``slot_symbol_i``, ``rd_data_valid_i``
+     - ring advance and release, ``play_start_o``, ``rd_data_ready_o``,
+       ``abandoned_o``
+     - timebase, DL buffer
+     - DL buffer, section table, registers
+     - remains
+
+The uplink paths were removed as follows. The rules are in the uplink
+unit interfaces of ``doc/interface.rst``.
+
+- The scheduler decides a start from its registered inputs and reports
+  it, the end of a section, a drop and the pacer's take in the next cycle,
+  all from registers. It never starts in the cycle after a start.
+- The pacer keeps the bucket for both outcomes of the offered packet and
+  gives the scheduler the registered bucket. The scheduler makes the
+  comparison with the charge itself.
+- The egress gives a registered ready, issues the first read two cycles
+  after the start and writes each beat straight into its output entries,
+  so the first beat still leaves on ``t + 8``. It checks a frame's slot
+  one cycle late. The buffer drops the one read that can follow a
+  release and returns zero for it.
+- The UL contexts register the busy bits, acknowledge a held descriptor
+  read from a register, follow the ring's pointer, take a slot's FULL state
+  from their own contexts and no longer hold ring requests back for an
+  abandon. The UL ring takes the abandon from the timebase.
+
+Two downlink feed-throughs were removed without changing any cycle. The DL
+ring gives whether an allocation would be taken and how many slots an
+abandon would take from its registers, and ``mfh_top`` combines these with
+the timebase's events as the ring does. The ingress applies the slot state
+to the section table's contexts itself.
+
+With these changes ``make test-top`` still drains the full UL symbol in
+5,319 cycles at MTU 9,000 and 5,618 at MTU 1,500 (limit 5,677), and the
+fullest 1 us window of the pacer tests is 99.9% of its limit.
+
+The downlink paths remain. The timebase withdraws the events already
+announced when ``CTRL.ENABLE`` is cleared, in the cycle after the APB
+write, so that the abandon cycle is ``w + 2``. Registering the enable in
+the timebase would move the abandon to ``w + 3``. The play-out acts on an
+event in the cycle it is seen, one cycle before its instant, so that the
+slot becomes PLAYING on ``F(n)`` and the first beat leaves on ``P(n)``.
+Registering its ring requests or its read-buffer pop would move these
+instants by a cycle, and with them the underrun and window outcomes that
+the specification ties to the cycle the slot leaves RECEIVING. Removing the
+play-out's paths needs events one cycle earlier from the timebase, and
+removing the enable's needs the CTRL write decoded beside the timebase. We
+have not made either change.
+
 Layout
 ------
 

@@ -104,6 +104,7 @@ is set (`make test JOBS=2`).
 | make model | Murphi models of the slot rings (outside CI, needs the rumur package) |
 | make synth | full-size synthesis on ASAP7 with timing and the rotator area share (outside CI) |
 | make synth-units | synthesis by unit at MAX_PRB_P = 64, each layout unit checked under 40,000 cells (outside CI) |
+| make synth-paths | combinational paths between flops through more than one layout unit, from the RTL (outside CI) |
 | make pnr | place and route on ASAP7 at MAX_PRB_P = 64, unit by unit from the same config and SDC (outside CI) |
 
 Verilator 5, slang, Yosys with read_slang, SymbiYosys and OpenROAD-flow-scripts
@@ -151,6 +152,11 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   Hold at the fast corner is -42.6 ps there (into the UL bank macros), which
   is left to layout. Paths between units are budgeted only by the shared port
   delays of the unit-by-unit layout.
+- `make synth-paths` fails on 65 downlink paths through a second unit:
+  from the registers through the timebase's enable gating, and from the
+  timebase and the DL buffer through the play-out's event handling into the
+  DL buffer, the section table and the counters. The specification fixes the
+  cycles these act on (`doc/results.rst`, Paths between units).
 - The DL no-loss proof is bounded at depth 24, which does not reach the reuse
   of a slot after its clear (about 29 cycles at the proof size). An
   unbounded run with abc pdr did not finish. Slot reuse is covered by
