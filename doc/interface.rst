@@ -1251,8 +1251,9 @@ cycle is therefore known to the egress and the pacer one cycle later.
        with ``pkt_valid`` and ``pkt`` in the next cycle, where the egress
        takes it without a handshake. ``pkt_ready`` is high only when the
        frame queue and the spare issue register have room, the earlier
-       packets have at most two reads left, and at most ``UL_START_LAT``
-       beats of earlier packets have not been taken at the port
+       packets have at most two reads left, a read credit and an output
+       entry are free, and at most ``UL_START_LAT`` beats of earlier packets
+       have not been taken at the port
    * - egress, UL buffer
      - row read request and read data
      - the egress issues the first read of a packet two cycles after its

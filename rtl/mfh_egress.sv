@@ -600,7 +600,7 @@ module mfh_egress
     out_ctrl_held_q <= {m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o};
   end
 
-  // Every header between the scheduler handshake and the port, in order,
+  // Every header between the reported start and the port, in order,
   // carries the next number of its stream, and the last one is seq_q - 1.
   // The slot ahead of the head frame ends a frame exactly when the head
   // frame is at its first beat.
