@@ -9,7 +9,7 @@ from collections import defaultdict
 
 # Fine-grained cells after techmap. Flops and latches cut a path, and so do
 # the RAM macros. Every other cell passes each input to its output.
-SEQ_TYPE = re.compile(r"^\$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE|DLATCH|"
+SEQ_TYPE = re.compile(r"^\$_(FF|DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE|DLATCH|"
                       r"DLATCHSR|SR)_")
 SYNC_RESET_TYPE = re.compile(r"^\$_SDFF")
 COMB_TYPE = re.compile(r"^\$_[A-Z0-9]+_$")
