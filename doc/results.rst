@@ -29,13 +29,12 @@ Before placement the synchronized reset is a single unbuffered net to every
 flop, so paths launched by the reset synchronizer are excluded until clock
 tree synthesis (``syn/reset_timing.tcl``).
 
-We ran ``make synth`` on a copy of the tree with the uplink units
-(``mfh_ul_ctx`` with ``mfh_ul_intake``, ``mfh_ul_sched``, ``mfh_pacer`` and
-``mfh_egress``) wired in ``mfh_top``, so all four data rotators and their
-four enable rotators are live. Synthesis took 16 minutes on a shared 8-core
-machine. ``make synth-units`` ran on an earlier copy of the tree, in which
-the uplink units were wired but their RTL was still changing, so its table
-differs from the full-size one in those units as well.
+We ran ``make synth`` on the tree with the changes under Paths between
+units, with every unit wired in ``mfh_top``, so all four data rotators and
+their four enable rotators are live. Synthesis took 17 minutes on a shared
+8-core machine. ``make synth-units`` ran on an earlier copy of the tree, in
+which the uplink units were wired but their RTL was still changing, so its
+table differs from the full-size one in those units as well.
 
 .. list-table:: make synth, full size
    :header-rows: 1
@@ -43,9 +42,9 @@ differs from the full-size one in those units as well.
    * - figure
      - value
    * - standard cells
-     - 260,292
+     - 261,576
    * - standard-cell area
-     - 34,136.1 um2
+     - 34,255.1 um2
    * - macro area
      - 537,305.1 um2
    * - rotator instances (four data, four enable)
@@ -53,7 +52,7 @@ differs from the full-size one in those units as well.
    * - rotator area
      - 1,959.4 um2
    * - rotator share (limit under 15%)
-     - 5.74%
+     - 5.72%
    * - worst setup slack at WC
      - +542.9 ps
    * - worst hold slack at WC
@@ -65,9 +64,10 @@ differs from the full-size one in those units as well.
 
 The worst setup path is the APB read multiplexer from ``paddr_i`` to
 ``prdata_o``, which sits between the 30% input and output budgets. The worst
-path between flops has +644.8 ps. It runs from the scheduler's section-done
-register through the egress framer and the UL contexts into the combiner
-intake and back into a context's pending bits. The worst hold paths at BC
+path between flops has +1,365.1 ps and stays inside the UL contexts, from a
+context's symbol register through the combiner intake's symbol match into a
+pending bit. Before the changes under Paths between units it had +644.8 ps
+and ran from the scheduler through the egress framer and the UL contexts. The worst hold paths at BC
 run from the UL buffer's write data register into its bank macros. Hold
 before clock tree synthesis is reported but not checked, because hold is
 repaired in layout.
@@ -94,69 +94,69 @@ carrier.
      - flops
      - largest flop array (bits)
    * - ``mfh_ctb`` (``u_dl_ctb``)
-     - 45,411
-     - 5,589.0
+     - 45,273
+     - 5,570.1
      - 5,241
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_ctb`` (``u_ul_ctb``)
-     - 40,039
-     - 5,033.5
+     - 39,992
+     - 5,024.1
      - 5,216
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_timebase`` (``u_timebase``)
-     - 38,143
-     - 4,931.8
+     - 38,138
+     - 4,928.9
      - 5,015
      - ``ring_instant_q``, 2,560
    * - ``mfh_ingress`` (``u_ingress``)
-     - 9,651
-     - 2,168.7
+     - 9,757
+     - 2,186.8
      - 4,499
      - ``beat_data_q``, 2,076
    * - ``mfh_sect_table`` (``u_sect_table``)
-     - 25,941
-     - 3,353.2
+     - 24,662
+     - 3,317.4
      - 3,833
      - ``received_q``, 1,728
    * - ``mfh_playout`` (``u_playout``)
-     - 3,137
-     - 459.0
+     - 3,160
+     - 461.7
      - 629
      - ``pre_data_q``, 512
    * - ``mfh_regs`` (``u_regs``)
-     - 33,980
-     - 4,323.7
-     - 4,105
+     - 34,185
+     - 4,344.4
+     - 4,114
      - ``shadow_q``, 1,316
    * - ``mfh_ul_ctx`` (``u_ul_ctx``)
-     - 11,320
-     - 1,699.5
-     - 2,251
+     - 12,273
+     - 1,775.9
+     - 2,262
      - ``u_intake.beat_data_q``, 512
    * - ``mfh_ul_sched`` (``u_ul_sched``)
-     - 35,626
-     - 4,113.0
-     - 2,359
+     - 35,910
+     - 4,147.4
+     - 2,420
      - ``progress_q``, 576
    * - ``mfh_pacer`` (``u_pacer``)
-     - 915
-     - 105.8
-     - 18
-     - ``bucket_q``, 18
+     - 864
+     - 105.3
+     - 36
+     - ``kept_q``, 18
    * - ``mfh_egress`` (``u_egress``)
-     - 16,067
-     - 2,351.8
-     - 3,275
+     - 17,291
+     - 2,385.1
+     - 3,141
      - ``out_data_q``, 1,536
    * - ``mfh_top`` own logic
-     - 62
-     - 7.2
+     - 71
+     - 8.0
      - 2
      - ``u_rst_sync.sync_q``, 2
    * - whole block
-     - 260,292
-     - 34,136.1
-     - 36,443
+     - 261,576
+     - 34,255.1
+     - 36,408
      - largest above
 
 .. list-table:: Units at the layout size (make synth-units, ``MAX_PRB_P = 64``)
@@ -257,39 +257,39 @@ register names on the flop instances, which is how the endpoints are found.
      - margin of 3,125 ps
    * - any flop of ``u_timebase/u_gen`` (``period_less_one_q``)
      - ``u_regs`` pending set
-     - +1,904.3 ps
+     - +1,912.1 ps
      - 61%
    * - ``u_gen/align_offset_q`` (three-term add)
      - ``u_regs`` active set
-     - +2,060.8 ps
-     - 66%
+     - +2,094.9 ps
+     - 67%
    * - ``u_gen/dividend_q``
-     - ``u_gen/align_time_q``
-     - +2,131.8 ps
-     - 68%
-   * - any flop of ``u_regs/u_check`` (``term_q``)
+     - ``u_gen/slot_start_q``
+     - +2,214.7 ps
+     - 71%
+   * - any flop of ``u_regs/u_check`` (``span_q``)
      - ``u_check/index_q``
-     - +1,842.5 ps
-     - 59%
+     - +1,647.4 ps
+     - 53%
    * - ``u_check/bytes_q``
-     - ``u_check/index_q``
-     - +1,926.0 ps
-     - 62%
+     - ``u_check/re_prbs_q``
+     - +1,993.9 ps
+     - 64%
    * - ``u_check/drain_q``, any start
-     - ``u_check/index_q``
-     - +1,851.1 ps
-     - 59%
+     - ``u_check/bytes_q``
+     - +1,757.1 ps
+     - 56%
    * - ``u_check/drain_q`` from ``u_check/bytes_q`` (50 x bytes)
      - ``u_check/bytes_q``
-     - +1,944.5 ps
-     - 62%
+     - +1,757.1 ps
+     - 56%
 
-Both sums leave about 60% of the period, well above the 10% margin below
-which they would have been pipelined, so neither was changed. The three-term
-add reaches its register after 980 ps. The worst paths into the
-configuration check come from the symbol index through the offset table
-multiplexer and the rule compare into the register enables, not from its
-sums. These are ideal-wire figures, and placement will add wire delay.
+Both sums leave more than half of the period, well above the 10% margin
+below which they would have been pipelined, so neither was changed. The
+three-term add reaches its register after 946 ps. The worst path into the
+configuration check runs from the symbol index through the offset table
+multiplexer into the span registers, not through its sums. These are
+ideal-wire figures, and placement will add wire delay.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -442,9 +442,10 @@ slot becomes PLAYING on ``F(n)`` and the first beat leaves on ``P(n)``.
 Registering its ring requests or its read-buffer pop would move these
 instants by a cycle, and with them the underrun and window outcomes that
 the specification ties to the cycle the slot leaves RECEIVING. Removing the
-play-out's paths needs events one cycle earlier from the timebase, and
-removing the enable's needs the CTRL write decoded beside the timebase. We
-have not made either change.
+play-out's paths needs events one cycle earlier from the timebase. The
+enable's gating could instead move out of the timebase, as the DL
+allocation answer did, if the timebase gave its events ungated. We have not
+made either change.
 
 Layout
 ------
