@@ -3,7 +3,9 @@ TB_BUILD   := $(BUILD)/tb
 TB_SRCS    := $(TB_DIR)/mfh_top_tb_cfg_pkg.sv $(TB_DIR)/mfh_top_tb_frame_pkg.sv \
               $(TB_DIR)/mfh_top_tb_model_pkg.sv $(TB_DIR)/mfh_top_tb_ul_model_pkg.sv \
               $(TB_DIR)/mfh_top_tb_if.sv \
-              $(TB_DIR)/mfh_top_tb_env_pkg.sv $(TB_DIR)/mfh_top_tb.sv
+              $(TB_DIR)/mfh_top_tb_env_pkg.sv $(TB_DIR)/mfh_top_tb.sv \
+              dv/ctb/ctb_track_checker.sv dv/ctb/ctb_track_monitor.sv dv/ctb/ctb_track_bind.sv \
+              formal/playout/playout_checker.sv formal/playout/playout_bind.sv
 TB_BIN     := $(TB_BUILD)/Vmfh_top_tb
 TB_TESTS   := $(TB_DIR)/tests.txt $(TB_DIR)/tests_ul.txt
 
@@ -11,7 +13,7 @@ TEST_TARGETS += test-top
 
 # The model carries coverage points, so make coverage reruns the same binary
 $(TB_BIN): $(shell cat $(RTL_F)) $(TB_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
-            $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/tb.mk
+            $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh $(TB_DIR)/tb.mk
 	+@$(call vl_build,$(TB_BUILD),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(INC) +incdir+$(TB_DIR) $(RTL_SRCS) $(TB_SRCS))
 

@@ -69,7 +69,7 @@ permutation in both formats is a rotation, done by a log-depth rotator.
   per beat, a skid buffer for `m_axis_tready_i`, and frames whose slot is
   released mid-frame ended with `m_axis_tuser_o`.
 - Registers: APB4 slave with shadow and active sets, COMMIT applied at the
-  timebase's slot boundary, the configuration check with thirteen refusal
+  timebase's slot boundary, the configuration check with fourteen refusal
   codes, level interrupts and 21 saturating counters. The C header is
   `sw/mfh_regs.h`.
 
@@ -116,15 +116,15 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 |---|---|---|---|
 | stall cycles, one row write and one column read per clock, offsets 0 to 15, layers 1 to 16 | 0 | 0 | make test-ctb |
 | ingress stall cycles and play-out gaps at the top level | 0 | 0 | make test-top |
-| first DL beats on the exact cycle of their instant | all | 1,394 of 1,394 | make test-top |
+| first DL beats on the exact cycle of their instant | all | 1,583 of 1,583 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.72% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
-| nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | bounded, depth 24 | make formal-ctb |
-| play-out starts on its instant and runs without a gap | proved | bounded, depth 45 | make formal-playout |
+| nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
+| play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun) | make model |
 | lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.7% of 2,260 lines, 98.4% of 634 branches, 102 of 102 cover points | make coverage |
@@ -157,27 +157,38 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   timebase and the DL buffer through the play-out's event handling into the
   DL buffer, the section table and the counters. The specification fixes the
   cycles these act on (`doc/results.rst`, Paths between units).
-- The DL no-loss proof is bounded at depth 24, which does not reach the reuse
-  of a slot after its clear (about 29 cycles at the proof size). An
-  unbounded run with abc pdr did not finish. Slot reuse is covered by
-  simulation only.
-- Rule 10 of the configuration check assumes one section per stream that
-  does not overlap another. Software that splits a stream into several
-  sections must leave margin, because the check sees only the registers.
-- Rule 9's 10 ns margin between an expiry and the window open four symbols
-  later holds within one register set. A commit that shortens RX_EARLY or
-  PLAYOUT_ADVANCE can still bring the two into one cycle at the changeover.
-- The pacer bounds packet starts. A MAC that holds `m_axis_tready_i` low can
-  see more than one packet over rate on its own port in a window afterwards,
-  and the top-level window check allows for that near stalls.
+- The proofs leave out the RTL's own assertions, because read_slang defines
+  `SYNTHESIS` and the `MFH_ASSERT` macros are then empty. The DL element
+  proof covers the DL buffer only, at 4 banks, and the play-out proof covers
+  one-PRB symbols with read ports that never stall. The UL buffer's element
+  checker runs in simulation only (`doc/results.rst`, Formal proofs).
+- The drain rule of the configuration check (code 10) counts one section per
+  stream covering its PRBs once, because descriptors arrive at run time and
+  the check sees only the registers. Every further section of a stream adds
+  a packet header and `PACER_OVERHEAD`, and overlapping sections send their
+  PRBs twice. Software that splits or overlaps sections must keep its own
+  descriptors' drain time within the shortest symbol period. Otherwise
+  sections are dropped at their deadline or by an overrun and counted in
+  `UL_LATE` or `UL_OVERRUN`.
+- The pacer bounds packet starts to `PACER_RATE` x T / 16 bytes plus one
+  largest packet's charge in any window of T cycles, which is the
+  requirement's one packet over rate (`make test-top` checks the bucket at
+  every start). Counted at the cycle each frame's first beat is offered, the
+  MAC sees the same bound while it holds `m_axis_tready_i` high. After it
+  holds `m_axis_tready_i` low, the frames held back leave back to back, and a
+  window can carry up to one largest frame plus 512 bytes more. A MAC that
+  stalls its transmit side must buffer that burst.
+- In `top_ul_expiry_at_start` the scheduler did not start a packet in the
+  expiry cycle of its context, so the concurrent-request row for that case
+  was not landed. The test checks the row's outcome only where a start
+  falls in that cycle.
 - Under MAC backpressure the top-level model can only bound a UL packet's
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
-- Sections left unsent when a time step or a cleared enable frees their UL
-  context are counted in no UL counter. Their symbols count in `ABANDONED`.
 - `.ci/run` took 16 min 47 s on an 8-core machine (`make test` 352 s,
-  `make mutants` 610 s, `make formal` 955 s on two jobs beside the others).
-  It has not been timed on a 2-core machine. There `make test` alone took
-  652 s on an earlier tree, and the two longest proofs (the DL no-loss bound
-  and the play-out bound) need about ten minutes each.
+  `make mutants` 610 s, `make formal` 955 s on two jobs beside the others),
+  and has not been timed again since the proofs became unbounded. `make formal
+  JOBS=1` now takes 9 min 16 s on one core of a loaded machine, with no task
+  over 3.1 minutes (`doc/results.rst`). It has not been timed on a 2-core
+  machine. There `make test` alone took 652 s on an earlier tree.
