@@ -577,7 +577,10 @@ counterexamples.
        ``PLAYOUT_ADVANCE`` and ``RX_EARLY`` and raise the UL deadlines to
        27,000 and 26,990 ns, which check 9 passes on its own. Against the
        active set an expiry would come 0 or 10 ns before a window open four
-       symbols later, so both are refused with code 14. The test checks
+       symbols later, so both are refused with code 14. A third set moves
+       symbols 1 to 3 and 10 to 13 earlier with deadlines of 20,990 ns, so
+       that only the span from symbol 13 of the active set to symbol 3 of the
+       next slot (26,000 ns) fails, and it is refused too. The test checks
        ``irq_o`` with REFUSED enabled, that ``APPLIED_SLOT`` and every active
        register keep their values, and that every symbol, including six
        after the refusals, sends its frame with no conflict, late section,

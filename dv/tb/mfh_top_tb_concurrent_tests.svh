@@ -640,24 +640,37 @@ task t_ul_descriptor_at_step();
   expect_counter(C_TIME_STEPS, 1);
 endtask
 
-// Sets that shorten PLAYOUT_ADVANCE and RX_EARLY and lengthen the UL
-// deadlines as far as check 9 allows on their own. Against the active set an
+// Sets that check 9 passes on their own, but against the active set an
 // expiry would come at or less than 10 ns before the window open four symbols
-// later, so while the schedule runs the check refuses them with code 14 and
-// the traffic goes on under the active set.
+// later. Two shorten PLAYOUT_ADVANCE and RX_EARLY and lengthen the UL
+// deadlines. The third moves symbols 1 to 3 and 10 to 13 earlier, so that
+// only the span from symbol 13 of the active set to symbol 3 of the next slot
+// (26,000 ns) is short enough. While the schedule runs the check refuses
+// each with code 14, and the traffic goes on under the active set.
 task t_ul_changeover_refused();
   tb_cfg a, b;
+  tb_cfg sets[3];
   tb_sym t;
   tb_sym sent[$];
   logic [31:0] slot_before, v;
   longint unsigned slot;
   int code;
   bit stop;
-  int unsigned deadlines[2] = '{27000, 26990};
+  int unsigned moved[14] = '{0, 6000, 12000, 18000, 32000, 40000, 48000, 56000, 64000, 72000,
+                             78000, 86000, 94000, 102000};
   a = ul_cfg(16, 4, 8000);
   b = a.copy();
   b.w[W_PLAYOUT_ADVANCE] = 1000;
   b.w[W_RX_EARLY] = 2500;
+  set_deadlines(b, 27000);
+  sets[0] = b;
+  sets[1] = b.copy();
+  set_deadlines(sets[1], 26990);
+  sets[2] = a.copy();
+  foreach (moved[i]) sets[2].w[W_SYM_OFFSET+i] = moved[i];
+  set_deadlines(sets[2], 20990);
+  if (sets[2].tmin(4) <= 26000 || a.tmin(4) <= 26000)
+    bench_error("the moved offsets leave another span as short as the changeover");
   tready_mode = TREADY_HIGH;
   bring_up(a);
   wr(A_IRQ_ENABLE, IRQ_REFUSED);
@@ -672,15 +685,14 @@ task t_ul_changeover_refused();
     end
     begin
       wait_cycle(cycle_at(sym(t.q + 1, 0).s_ns));
-      foreach (deadlines[n]) begin
-        set_deadlines(b, deadlines[n]);
+      foreach (sets[n]) begin
+        b = sets[n];
         if (b.check_code() != 0 || b.check_code(a) != 14)
-          bench_error($sformatf("set with deadlines %0d: check codes %0d alone, %0d after the active set",
-                                deadlines[n], b.check_code(), b.check_code(a)));
+          bench_error($sformatf("set %0d: check codes %0d alone, %0d after the active set", n,
+                                b.check_code(), b.check_code(a)));
         reg_read(A_APPLIED_SLOT, slot_before);
         commit(b, code, slot);
-        if (code != 14) bench_error($sformatf("commit with deadlines %0d gave code %0d, expected 14",
-                                              deadlines[n], code));
+        if (code != 14) bench_error($sformatf("commit of set %0d gave code %0d, expected 14", n, code));
         wait_cycles(2);
         if (vif.irq_o !== 1'b1) bench_error("irq_o low with REFUSED pending and enabled");
         wr(A_IRQ_STATUS, IRQ_REFUSED);
