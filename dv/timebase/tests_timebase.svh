@@ -373,7 +373,8 @@ task automatic check_step_with_pending(input bit boundary_after, input string na
                             : (q + 1) * longint'(cfg_a.slot_period_ns);
   q_new = (boundary + longint'(new_cfg.slot_period_ns) - 1) / longint'(new_cfg.slot_period_ns);
   if (apply_slot != SLOT_NUM_W'(q_new)) begin
-    fail_check($sformatf("set applied to slot %0d, expected %0d", apply_slot, q_new));
+    fail_check($sformatf("set applied to slot %0d, expected %0d", apply_slot,
+                         SLOT_NUM_W'(q_new)));
   end
   // Slot q runs to its end under the old set when it began before T_a
   if (!boundary_after && prev_last_symbol[EV_OPEN] != number_of(q, SYMBOLS_PER_SLOT - 1)) begin

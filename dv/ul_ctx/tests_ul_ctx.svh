@@ -907,6 +907,43 @@ task automatic test_expiry_table_age();
   end
 endtask
 
+// A first beat that ends the filling symbol frees its context in the next
+// cycle. A descriptor in the cycle of that first beat is still stored, one
+// in any later cycle is a conflict.
+task automatic test_descriptor_at_repeat();
+  for (int lag = 0; lag <= 3; lag++) begin
+    begin_test();
+    open_symbol(16'd150, 4, now_ns() + FAR_NS);
+    send_columns(16'd150, 0, 10, 1'b1);
+    for (int k = 0; k <= lag; k++) begin
+      if (k == 0) begin
+        comb_valid  = 1'b1;
+        comb_first  = 1'b1;
+        comb_symbol = 16'd150;
+        comb_data   = column_beat(16'd150, 0);
+      end
+      if (k == lag) begin
+        st_req.valid        = 1'b1;
+        st_req.cplane       = 1'b1;
+        st_req.ul           = 1'b1;
+        st_req.symbol       = 16'd150;
+        st_req.stream       = LAYER_W'(1);
+        st_req.prb_count    = PRB_W'(1);
+        expect_rsp[cycle+2] = (lag == 0) ? RX_ACCEPT_C : RX_CONFLICT;
+      end
+      step();
+      comb_valid = 1'b0;
+      comb_first = 1'b0;
+      comb_data  = '0;
+      st_req     = '0;
+    end
+    step(4);
+    if (find_ctx(16'd150) >= 0) note_error("context of the ended symbol still live");
+    expect_counts(2, 0, 0);
+    end_test($sformatf("ul_ctx_descriptor_at_repeat_%0d", lag));
+  end
+endtask
+
 task automatic run_tests();
   test_fill_drain();
   test_overrun();
@@ -929,6 +966,7 @@ task automatic run_tests();
   test_overrun_same_cycle_start();
   test_expiry_same_cycle_start();
   test_descriptor_at_drain();
+  test_descriptor_at_repeat();
   test_drain_meets_overrun();
   test_random_traffic();
 endtask
