@@ -115,7 +115,7 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 |---|---|---|---|
 | stall cycles, one row write and one column read per clock, offsets 0 to 15, layers 1 to 16 | 0 | 0 | make test-ctb |
 | ingress stall cycles and play-out gaps at the top level | 0 | 0 | make test-top |
-| first DL beats on the exact cycle of their instant | all | 1,394 of 1,394 | make test-top |
+| first DL beats on the exact cycle of their instant | all | 1,388 of 1,388 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.74% | make synth |
