@@ -131,6 +131,13 @@ overruns and expiry. Every frame on the transmit port is checked against it:
   taken as drained once the scheduler has had time to reach them (400
   cycles, one pacer refill and twice the stall cycles since).
 
+Both models hold their counter events in one shared class
+(``tb_count_model`` in ``mfh_top_tb_model_pkg.sv``). An event is kept as the
+span of cycles in which the block may count it, a clearing write keeps the
+events counted in its own cycle, and a read must fall between the events
+that must and may have been counted by then. A DL underrun of cycle ``X`` is
+held at ``X + 1``, the cycle the specification has the counter take it.
+
 Two rules keep the model independent of the design's internal latencies.
 
 - The model runs 16,384 cycles behind the block. A commit under a running
@@ -479,6 +486,182 @@ counterexamples.
        for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
        frames.
      - random UL traffic
+   * - ``top_counter_clear_same_cycle``
+     - Packet tails held past the prefetch make underruns of the prefetch
+       cycle ``X``. Clearing writes to ``DL_UNDERRUN`` land in ``X + 1``,
+       ``X`` and ``X + 2`` after a first underrun left it at 1, and it must
+       then read 1, 1 and 0.
+     - concurrent requests, counters
+   * - ``top_busy_writes``
+     - A COMMIT, then back to back a shadow write, a COMMIT that clears
+       ``ENABLE`` and a STATUS read, and the same writes three times while
+       the checked set waits. Every write gets ``PSLVERR``, the schedule
+       keeps running, and the checked set applies once with nothing of the
+       refused writes.
+     - concurrent requests, registers
+   * - ``top_step_commit_waiting``
+     - A time step 3,000 cycles after a COMMIT, once the check is over and
+       before the earliest slot boundary the set could take. The set must
+       apply at the first slot boundary after the new alignment. Fails,
+       see Known issues in the README.
+     - concurrent requests, time step
+   * - ``top_step_during_clear``
+     - 16 layers of whole-carrier data, then a step in the cycle after a
+       last beat and one in the middle of a play-out, each while the other
+       slots clear. The three symbols after each hold-off write three PRBs
+       of one layer and must play zero everywhere else.
+     - concurrent requests, time step, clear
+   * - ``top_section_back_to_back``
+     - A descriptor and a packet of its entry in consecutive cycles, and
+       packets of one section back to back: in order, overlapping
+       (duplicate by PRB), with a gap (missing), and the lower half behind
+       the upper (duplicate).
+     - concurrent requests, section table
+   * - ``top_ul_first_after_last_column``
+     - The first beat of the next symbol in the cycle after the ``K``-th
+       column, twice, and once in the cycle the ``K``-th column would have
+       come.
+     - concurrent requests, combiner intake
+   * - ``top_ul_expiry_at_start``
+     - A commit raises the UL deadlines after three contexts were
+       allocated, so their packets may still start on their expiry. The
+       combiner completes each symbol so that its packet is eligible one
+       cycle before, in and one cycle after the expiry cycle.
+     - concurrent requests, expiry
+   * - ``top_ul_overrun_at_start``
+     - A first pass measures when the first packet of stream 3 starts after
+       the ``K``-th column. Four symbols later the combiner starts ``n + 2``
+       one cycle before that start, so the overrun releases the slot in the
+       start cycle.
+     - concurrent requests, overrun
+   * - ``top_ul_descriptor_at_free``
+     - A symbol filling inside its window is ended by a repeated first beat,
+       and UL descriptors for it follow 1, 2 and 10 cycles later. All are
+       conflicts. Later traffic drains.
+     - concurrent requests, UL descriptors
+   * - ``top_ul_expiry_window_changeover``,
+       ``top_ul_expiry_before_window_changeover``
+     - A commit shortens ``PLAYOUT_ADVANCE`` and ``RX_EARLY`` and raises the
+       UL deadlines as far as check 9 allows. Contexts allocated under the
+       new set for symbols of the old slot then expire in the cycle of the
+       window open four symbols later, or one cycle before it. Ten later
+       symbols carry DL and UL traffic.
+     - concurrent requests, check 9 at a changeover
+
+Concurrent requests
+-------------------
+
+Every row of the table "Requests that meet on one resource" in
+``interface.rst`` has a directed test. Where the ports allow it, the test
+lands both requests in the cycle the row names and checks the row's
+outcome, through the reference model and through counts the test expects
+itself. Tests that were there before were
+read for this and are listed only where they land the row's cycle. Where a
+test aims at an exact cycle through the MAC model, the combiner or the APB
+master, the bench fails the test if the request misses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 30 32
+
+   * - row
+     - test
+     - note
+   * - APB write clears a counter in the cycle it counts
+     - ``top_counter_clear_same_cycle``
+     - ``DL_UNDERRUN``, the one counter whose counting cycle the
+       specification gives
+   * - commit while a check runs, or while a checked set waits
+     - ``top_busy_writes``
+     - the check alone takes about 200 cycles with the schedule stopped,
+       and the set cannot apply before ``S(q, 5)``, so the writes 2,000 to
+       6,000 cycles after the COMMIT meet a waiting set
+   * - shadow write during a commit
+     - ``top_busy_writes``, ``top_shadow_busy``
+     -
+   * - time step while a set waits for its slot boundary
+     - ``top_step_commit_waiting``, ``top_step_pending_commit``
+     - ``top_step_commit_waiting`` steps after the check and fails,
+       ``top_step_pending_commit`` steps during it
+   * - time step during a clear
+     - ``top_step_during_clear``
+     -
+   * - C-plane write and U-plane lookup of one entry in consecutive cycles
+     - ``top_section_back_to_back``, ``top_descriptor_burst``
+     -
+   * - two U-plane packets of one section back to back
+     - ``top_section_back_to_back``
+     -
+   * - window close in the cycle of a frame's first beat
+     - ``top_window_edges``
+     -
+   * - window open in the cycle of a frame's first beat
+     - ``top_window_edges``
+     -
+   * - DL slot leaves RECEIVING 1 to 4 cycles after a frame's first beat
+     - ``top_abandon_near_first_beat``
+     - by steps and stops. A prefetch cannot come there, because check 6
+       puts the window close at least ``beats + 16`` cycles before it
+   * - DL slot leaves RECEIVING 5 or more cycles after a frame's first beat
+     - ``top_abandon_near_first_beat``
+     -
+   * - prefetch or abandon while a packet is arriving or held back
+     - ``top_underrun_tail_late``, ``top_underrun_tail_never``,
+       ``top_step_receive``
+     -
+   * - abandon in the cycle of a symbol's last precoder beat
+     - ``top_stop_during_playout``
+     - by a stop and by a time step
+   * - ENABLE cleared during a play-out
+     - ``top_stop_during_playout``
+     -
+   * - frame during the 256 alignment cycles
+     - ``top_frames_while_aligning``
+     -
+   * - ENABLE cleared and COMMIT set in one write
+     - ``top_ctrl_enable_commit``
+     -
+   * - combiner first beat for a slot whose frame is on the wire
+     - ``top_ul_overrun_killed``
+     -
+   * - context expiry in the cycle its symbol's last packet starts
+     - ``top_ul_expiry_at_start``
+     - not landed, see below
+   * - combiner first beat and the ``K``-th column in one cycle
+     - ``top_ul_first_after_last_column``
+     - not possible, see below
+   * - overrun and the start of a packet of the dropped symbol in one cycle
+     - ``top_ul_overrun_at_start``
+     -
+   * - UL descriptor for a drained symbol, or decided as its context is
+       freed
+     - ``top_ul_no_context``, ``top_ul_descriptor_at_free``
+     - see below
+   * - UL context expiry and a window open in one cycle
+     - ``top_ul_expiry_window_changeover``
+     - ``top_ul_expiry_before_window_changeover`` is the same one cycle
+       apart
+
+Three rows cannot be landed exactly from the ports.
+
+- A combiner first beat and the ``K``-th column cannot share a cycle,
+  because the combiner port carries one beat per cycle and the first beat
+  is itself a column. The test puts the next first beat in the cycle right
+  after the ``K``-th column, where the symbol must complete and the next one
+  fill the other slot, and once in the ``K``-th column's own cycle, where
+  the filling symbol is incomplete.
+- The scheduler did not start a packet in the expiry cycle of its context.
+  The packet made eligible for that cycle stayed unstarted and its section
+  counted in ``UL_LATE``, and the one eligible a cycle earlier started then
+  and was killed without a late count. The specification does not say that
+  an eligible packet must start as soon as it may, so the row's pair of
+  events did not occur. The test checks the outcome the row gives whenever
+  a packet does start in that cycle.
+- The specification does not give the cycle in which a UL descriptor is
+  decided, nor the cycle in which a repeated first beat frees the context
+  of the symbol it ends. The test places the descriptors from one cycle
+  after that first beat on, which is at or after the free whatever those
+  cycles are, and both the model and the test require a conflict.
 
 Uplink results
 --------------
@@ -593,10 +776,8 @@ The UL tests leave out these cases:
   reports a descriptor or a fifth context that depends on it as undecided
 - egress sequence wrap (65,536 frames of one stream)
 
-At the top level we also leave out counter saturation (2^32 events) and a
-clearing write in the cycle of an event, which the register unit tests
-cover; and a commit pending across a time step, which the tests keep away
-from. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
+At the top level we also leave out counter saturation (2^32 events), which
+the register unit tests cover. A UL descriptor whose slot leaves 1 to 4 cycles after its first beat
 is not sent, because the specification gives that outcome for DL frames
 only, and the model reports it as undecided.
 
@@ -604,7 +785,9 @@ Unit benches
 ------------
 
 The hardest units also have benches of their own. Each is built once and run
-by ``make test``, from random initial state with assertions on. The benches
+by ``make test``, from random initial state with assertions on, and prints
+its PASS and FAIL lines and its total through one shared package
+(``dv/common/mfh_unit_result_pkg.sv``). The benches
 of the UL contexts, the scheduler and the egress were written by the authors
 of those units from the specification, so they are not independent of the
 design in the way the top-level model is.
@@ -644,3 +827,95 @@ design in the way the top-level model is.
      - ``make test-egress``
      - 16
      - pass
+
+Gate-level run
+--------------
+
+``make gls`` runs one top-level case on the synthesized netlist, started from
+X, in Icarus Verilog. The netlist is the one that ``make synth-units`` writes
+at ``MAX_PRB_P = 64`` (``1_2_yosys.v``, which the flow reads into
+``1_synth.odb``, about 257,000 cells), so that synthesis must have been run
+first. The cells are simulated with the ASAP7 RVT models and ``empty.v`` from
+the platform in ``FLOW_HOME``, and the two RAM macros with our own models in
+``dv/gls/fakeram_models.v``. The run is outside CI.
+
+The RAM models follow the Liberty of ``fakeram7_2048x39`` and
+``fakeram7_256x32``: single port, no write mask, read data updated at the
+rising clock and held while ``ce_in`` is low. Their contents start as X. The
+Liberty does not say what ``rd_out`` shows after a write, so the models drive
+X there, and an unknown enable or address corrupts the words it could have
+written.
+
+The testbench (``dv/gls/mfh_gls_tb.sv``) is a plain directed bench, because
+Icarus takes little of the class-based top-level bench. It has a time source,
+an APB master, a MAC source and sink, a combiner and a precoder sink of its
+own, and it works out every expected value from ``interface.rst``. The case
+is ``gls_one_symbol``:
+
+- Every input, flop and RAM word starts as X. ``rst_ni`` is asserted while
+  the inputs are still X, the inputs go idle four cycles later, and reset is
+  released after twelve cycles in all.
+- Through APB we read ``ID``, set ``IRQ_ENABLE``, write 2 layers by 2 PRBs,
+  ``PLAYOUT_ADVANCE = 1,000`` ns, ``RX_EARLY = 3,000`` ns and the two MAC
+  addresses, and commit. ``CHECK_CODE``, the active ``CARRIER``,
+  ``PLAYOUT_ADVANCE`` and ``RX_EARLY``, ``IRQ_STATUS.APPLIED`` and ``irq_o``
+  are checked, and ``irq_o`` must drop when the bit is cleared.
+- ``CTRL.ENABLE`` is written in cycle 1,000 at a block time near 1,000 s,
+  placed so that the first scheduled window opens 150 ns after the
+  11,000 ns hold-off.
+- 50 ns into that window the MAC sends, back to back, DL C-plane descriptors
+  for layer 0 over PRBs 0 and 1 and for layer 1 over PRB 1, their two
+  U-plane packets, and a UL C-plane descriptor for layer 1 over PRB 1. The
+  combiner then sends the symbol's 24 columns.
+
+The bench checks:
+
+- in every cycle from the release of ``rst_ni``, that no control output is
+  X or Z: ``pre_valid_o``, ``pre_first_o``, ``pre_last_o``,
+  ``pre_abort_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``,
+  ``m_axis_tuser_o``, ``s_axis_tready_o``, ``comb_ready_o``, ``pready_o``,
+  ``pslverr_o`` and ``irq_o``
+- the port values in the last cycle of reset, and ``s_axis_tready_o``,
+  ``comb_ready_o`` and ``pready_o`` high from the first cycle after reset
+- every cycle of the precoder port: the first beat on the cycle of the
+  play-out instant, 24 beats with ``first``, ``last`` and the symbol number,
+  layer 0 in lane 0 on every RE, layer 1 in lane 1 on REs 12 to 23 only, and
+  zero everywhere else. Outside the symbol the port must be idle and zero
+- the one UL frame on the transmit port: its two beats with the header
+  (MAC addresses, EtherType, type 0x04, stream, symbol, section, PRBs,
+  sequence 0), layer 1's REs 12 to 23 in their lanes, zero elsewhere,
+  ``tkeep``, ``tlast`` and no ``tuser``. Its first beat may not come before
+  8 cycles after ``S(n)`` is reached, and its last beat must leave by the
+  deadline. No other beat may appear
+- ``PSLVERR`` on every transfer, ``STATUS`` after the enable and at the end,
+  and all 21 counters after both frames (``RX_FRAMES`` 5, ``RX_ACCEPT_U`` 2,
+  ``RX_ACCEPT_C`` 3, ``DL_PLAYED`` 1, ``UL_PACKETS`` 1, ``UL_BYTES`` 80, the
+  others 0)
+
+A cycle watchdog at 9,000 cycles ends a hung run as a failure, and a run
+that ends without its ``PASS`` or ``FAIL`` line fails. ``make gls`` fails
+as well when the netlist, a RAM model or a cell model is missing, when the
+netlist is older than a file in ``rtl/``, or when it does not build. ``make gls-rtl`` runs the same bench on the RTL in
+Verilator. It is two-state, so it only serves to debug the bench, and the
+unknown checks mean something only in the gate-level run.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - run
+     - result
+     - time
+   * - ``make gls``, ``gls_one_symbol`` on the 64-PRB netlist
+     - pass, control outputs known from the release of reset, 24 of 24
+       precoder beats and 2 of 2 UL beats as expected
+     - 1,140 s, 54 s of it to build, 2.9 GB, on the shared 8-core machine
+   * - ``make gls-rtl``, the same bench on the RTL
+     - pass
+     - under 2 min with the Verilator build
+
+The run is short on purpose. It plays one symbol at 2 layers and 2 PRBs and
+sends one UL packet, so it says little about larger carriers, backpressure,
+time steps or resets under traffic, which the RTL tests cover. It is a
+zero-delay run of the netlist before placement, without clock tree, hold
+buffers or SDF timing, and Icarus ignores the timing checks of the cell
+models.
