@@ -126,7 +126,7 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun) | make model |
-| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.7% of 2,260 lines, 98.4% of 634 branches, 102 of 102 cover points | make coverage |
+| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.7% of 2,278 lines, 98.6% of 648 branches, 102 of 102 cover points | make coverage |
 | planted one-line faults caught (41 rows) | all, at most two waived | 36 killed, 3 proved equivalent (eqy), 2 waived as unreachable | make mutants |
 
 The synthesis figures are in `doc/results.rst`, the test plan in
