@@ -104,6 +104,7 @@ is set (`make test JOBS=2`).
 | make model | Murphi models of the slot rings (outside CI, needs the rumur package) |
 | make synth | full-size synthesis on ASAP7 with timing and the rotator area share (outside CI) |
 | make synth-units | synthesis by unit at MAX_PRB_P = 64, each layout unit checked under 40,000 cells (outside CI) |
+| make synth-paths | combinational paths between flops through more than one layout unit, from the RTL (outside CI) |
 | make pnr | place and route on ASAP7 at MAX_PRB_P = 64, unit by unit from the same config and SDC (outside CI) |
 
 Verilator 5, slang, Yosys with read_slang, SymbiYosys and OpenROAD-flow-scripts
@@ -118,7 +119,7 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 | first DL beats on the exact cycle of their instant | all | 1,583 of 1,583 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.74% | make synth |
+| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.72% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
@@ -151,6 +152,11 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   Hold at the fast corner is -42.6 ps there (into the UL bank macros), which
   is left to layout. Paths between units are budgeted only by the shared port
   delays of the unit-by-unit layout.
+- `make synth-paths` fails on 65 downlink paths through a second unit:
+  from the registers through the timebase's enable gating, and from the
+  timebase and the DL buffer through the play-out's event handling into the
+  DL buffer, the section table and the counters. The specification fixes the
+  cycles these act on (`doc/results.rst`, Paths between units).
 - The proofs leave out the RTL's own assertions, because read_slang defines
   `SYNTHESIS` and the `MFH_ASSERT` macros are then empty. The DL element
   proof covers the DL buffer only, at 4 banks, and the play-out proof covers
