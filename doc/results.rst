@@ -752,7 +752,8 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - m21 to m25
      - ``test-playout``
      - 5 killed
-     - m21, m23 and m25 by failing tests (11 to 15 of them each), m22 by the
+     - m23 and m25 by failing tests (11 and 7 of them), m21 by the bound
+       play-out checker's ``RefusedSlotReturned``, m22 by the
        ``OnePlayout`` assertion and m24 by ``ReadPlayingSlot``
    * - ingress
      - m11 to m15
@@ -770,9 +771,9 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - m01 to m05
      - ``test-ctb``
      - 5 killed
-     - m01 and m02 by failing tests (13 and 7 of them), m03 by the
-       ``AdvanceFromFill`` assertion, m04 by ``PointerInRange`` and m05 by
-       the RAM wrapper's ``AddrInRange``
+     - m01 and m02 by the bound element checker's ``ReadDiscardFlag`` and
+       ``TrackedReadValue``, m03 by the ``AdvanceFromFill`` assertion, m04
+       by ``PointerInRange`` and m05 by the RAM wrapper's ``AddrInRange``
    * - timebase
      - m06 to m10
      - ``test-timebase``

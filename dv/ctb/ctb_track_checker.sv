@@ -8,15 +8,15 @@ module ctb_track_checker
     parameter  int unsigned KS_W_P      = KS_W,
     localparam int unsigned LAYER_W_P   = $clog2(LANES_P),
     localparam int unsigned DATA_W_P    = LANES_P * RE_W_P,
-    localparam int unsigned QUEUE_DEPTH = 8                    // above the buffer's six credits
+    localparam int unsigned QUEUE_DEPTH = 8                  // above the buffer's six credits
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Buffer ports
-    input mfh_slot_state_e [  SLOTS-1:0] slot_state_i,
-    input logic                          wr_valid_i,
-    input logic            [        1:0] wr_slot_i,
+    input mfh_slot_state_e [    SLOTS-1:0] slot_state_i,
+    input logic                            wr_valid_i,
+    input logic            [          1:0] wr_slot_i,
     input logic            [LAYER_W_P-1:0] wr_layer_i,
     input logic signed     [   KS_W_P-1:0] wr_k_i,
     input logic            [  LANES_P-1:0] wr_lane_en_i,
@@ -142,10 +142,10 @@ module ctb_track_checker
   // READS
   // A read reaches the banks two cycles after it is accepted. Its slot is
   // judged there, and its beat follows in request order.
-  logic                       rd1_valid_q;
-  logic                       rd2_valid_q;
-  logic        [         1:0] rd1_slot_q;
-  logic        [         1:0] rd2_slot_q;
+  logic                        rd1_valid_q;
+  logic                        rd2_valid_q;
+  logic        [          1:0] rd1_slot_q;
+  logic        [          1:0] rd2_slot_q;
   logic        [LAYER_W_P-1:0] rd1_layer_q;
   logic        [LAYER_W_P-1:0] rd2_layer_q;
   logic signed [   KS_W_P-1:0] rd1_k_q;
@@ -179,12 +179,12 @@ module ctb_track_checker
     logic [LAYER_W_P-1:0] lane;
   } expect_t;
 
-  expect_t                 expect_q   [QUEUE_DEPTH];
-  logic    [  QUEUE_W:0]   count_q;
-  logic    [QUEUE_W-1:0]   head_q;
-  logic    [QUEUE_W-1:0]   tail_q;
-  logic    [  QUEUE_W:0]   due_q;  // beats that must be on offer by now
-  logic    [        1:0]   push_age_q;  // pushes one and two cycles ago
+  expect_t                 expect_q                                     [QUEUE_DEPTH];
+  logic    [    QUEUE_W:0] count_q;
+  logic    [  QUEUE_W-1:0] head_q;
+  logic    [  QUEUE_W-1:0] tail_q;
+  logic    [    QUEUE_W:0] due_q;  // beats that must be on offer by now
+  logic    [          1:0] push_age_q;  // pushes one and two cycles ago
   expect_t                 expect_new;
   expect_t                 head;
   logic                    rd_hit;
@@ -271,8 +271,8 @@ module ctb_track_checker
   `MFH_ASSERT(DiscardReadsZero, pop && head.discard |-> rd_data_i == '0, clk_i, rst_ni)
   `MFH_ASSERT(TrackedReadValue, head_owned && head.written |-> head_lane_data == head.value, clk_i,
               rst_ni)
-  `MFH_ASSERT(TrackedReadUnwritten, head_owned && !head.written && WRITE_ROWS |-> head_lane_data == '0,
-              clk_i, rst_ni)
+  `MFH_ASSERT(TrackedReadUnwritten,
+              head_owned && !head.written && WRITE_ROWS |-> head_lane_data == '0, clk_i, rst_ni)
   `MFH_ASSERT(WriteDiscardFlag, wr_discard_i == (wr2_valid_q && !write_lands), clk_i, rst_ni)
 `endif
 

@@ -1,50 +1,50 @@
 module ctb_track_monitor
   import mfh_pkg::*;
 #(
-    parameter  int unsigned SLOTS       = DL_SLOTS,
-    parameter  bit          WRITE_ROWS  = 1'b1,
-    parameter  int unsigned LANES_P     = LANES,
-    parameter  int unsigned MAX_K_P     = MAX_K,
-    parameter  int unsigned RE_W_P      = RE_W,
-    parameter  int unsigned KS_W_P      = KS_W,
-    localparam int unsigned LAYER_W_P   = $clog2(LANES_P),
-    localparam int unsigned DATA_W_P    = LANES_P * RE_W_P
+    parameter  int unsigned SLOTS      = DL_SLOTS,
+    parameter  bit          WRITE_ROWS = 1'b1,
+    parameter  int unsigned LANES_P    = LANES,
+    parameter  int unsigned MAX_K_P    = MAX_K,
+    parameter  int unsigned RE_W_P     = RE_W,
+    parameter  int unsigned KS_W_P     = KS_W,
+    localparam int unsigned LAYER_W_P  = $clog2(LANES_P),
+    localparam int unsigned DATA_W_P   = LANES_P * RE_W_P
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input mfh_slot_state_e [        SLOTS-1:0] slot_state_i,
-    input logic                                wr_valid_i,
-    input logic            [              1:0] wr_slot_i,
-    input logic            [    LAYER_W_P-1:0] wr_layer_i,
-    input logic signed     [       KS_W_P-1:0] wr_k_i,
-    input logic            [      LANES_P-1:0] wr_lane_en_i,
-    input logic            [     DATA_W_P-1:0] wr_data_i,
-    input logic                                wr_discard_i,
-    input logic                                rd_valid_i,
-    input logic                                rd_ready_i,
-    input logic            [              1:0] rd_slot_i,
-    input logic            [    LAYER_W_P-1:0] rd_layer_i,
-    input logic signed     [       KS_W_P-1:0] rd_k_i,
-    input logic            [     DATA_W_P-1:0] rd_data_i,
-    input logic                                rd_data_valid_i,
-    input logic                                rd_data_ready_i,
-    input logic                                rd_discard_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input mfh_slot_state_e [    SLOTS-1:0] slot_state_i,
+    input logic                            wr_valid_i,
+    input logic            [          1:0] wr_slot_i,
+    input logic            [LAYER_W_P-1:0] wr_layer_i,
+    input logic signed     [   KS_W_P-1:0] wr_k_i,
+    input logic            [  LANES_P-1:0] wr_lane_en_i,
+    input logic            [ DATA_W_P-1:0] wr_data_i,
+    input logic                            wr_discard_i,
+    input logic                            rd_valid_i,
+    input logic                            rd_ready_i,
+    input logic            [          1:0] rd_slot_i,
+    input logic            [LAYER_W_P-1:0] rd_layer_i,
+    input logic signed     [   KS_W_P-1:0] rd_k_i,
+    input logic            [ DATA_W_P-1:0] rd_data_i,
+    input logic                            rd_data_valid_i,
+    input logic                            rd_data_ready_i,
+    input logic                            rd_discard_i
 );
 
   localparam mfh_slot_state_e FILL_STATE = WRITE_ROWS ? SLOT_RECEIVING : SLOT_FILLING;
   localparam mfh_slot_state_e DRAIN_STATE = WRITE_ROWS ? SLOT_PLAYING : SLOT_FULL;
 
   // Reads of a tracked element from its own slot, per tracker
-  logic [LANES_P-1:0][31:0] checked;
-  logic [LANES_P-1:0][31:0] checked_written;
+  logic [  LANES_P-1:0][31:0] checked;
+  logic [  LANES_P-1:0][31:0] checked_written;
 
   // REACH OF THE TRAFFIC
   // Highest layer and RE written since the start. Elements are drawn below
   // them, so that a small carrier still gets tracked elements.
-  logic [LAYER_W_P-1:0] reach_layer_q;
-  logic [   KS_W_P-1:0] reach_k_q;
-  int                   write_layer;
-  int                   write_k;
+  logic [LAYER_W_P-1:0]       reach_layer_q;
+  logic [   KS_W_P-1:0]       reach_k_q;
+  int                         write_layer;
+  int                         write_k;
 
   always_comb begin
     write_layer = 0;

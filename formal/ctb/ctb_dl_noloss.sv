@@ -1,13 +1,13 @@
 module ctb_dl_noloss #(
-    parameter  int unsigned LANES_P     = 4,                              // lanes, banks and layers
-    parameter  int unsigned MAX_K_P     = 8,
-    parameter  int unsigned KS_W_P      = 5,
-    parameter  int unsigned RE_W_P      = 2,
-    localparam int unsigned SLOTS       = 3,
-    localparam int unsigned LAYER_W_P   = $clog2(LANES_P),
-    localparam int unsigned DATA_W_P    = LANES_P * RE_W_P,
+    parameter int unsigned LANES_P = 4,  // lanes, banks and layers
+    parameter int unsigned MAX_K_P = 8,
+    parameter int unsigned KS_W_P = 5,
+    parameter int unsigned RE_W_P = 2,
+    localparam int unsigned SLOTS = 3,
+    localparam int unsigned LAYER_W_P = $clog2(LANES_P),
+    localparam int unsigned DATA_W_P = LANES_P * RE_W_P,
     localparam int unsigned ROW_WORDS_P = (MAX_K_P + LANES_P - 1) / LANES_P,
-    localparam int unsigned AW_P        = $clog2(LANES_P * ROW_WORDS_P)
+    localparam int unsigned AW_P = $clog2(LANES_P * ROW_WORDS_P)
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -161,7 +161,7 @@ module ctb_dl_noloss #(
 
   logic [SHIFT_W-1:0] track_bank;
   logic [   AW_P-1:0] track_addr;
-  logic [ RE_W_P-1:0] bank_word    [SLOTS][LANES_P];
+  logic [ RE_W_P-1:0] bank_word  [SLOTS][LANES_P];
   logic [ RE_W_P-1:0] track_word;
 
   assign track_bank = SHIFT_W'(track_k_i) + SHIFT_W'(track_layer_i);
@@ -253,12 +253,12 @@ module ctb_dl_noloss #(
   always_comb begin
     buffer_matches = 1'b1;
     for (int place = 0; place < RD_BUF_DEPTH; place++) begin
-      int                              age;
-      logic               [DATA_W_P:0] beat;
-      expect_t                         entry;
+      int                   age;
+      logic    [DATA_W_P:0] beat;
+      expect_t              entry;
       age   = (place + RD_BUF_DEPTH - int'(u_ctb.u_rdbuf.read_ptr_q)) % RD_BUF_DEPTH;
       beat  = u_ctb.u_rdbuf.mem_q[place];
-      entry = u_check.expect_q[3'(32'(u_check.head_q) + age)];
+      entry = u_check.expect_q[3'(32'(u_check.head_q)+age)];
       if (age < int'(u_ctb.u_rdbuf.fill_q)) begin
         if (beat[DATA_W_P] != entry.discard) buffer_matches = 1'b0;
         if (entry.discard && beat[DATA_W_P-1:0] != '0) buffer_matches = 1'b0;
@@ -314,13 +314,13 @@ module ctb_dl_noloss #(
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      CoverValueRead : cover (u_check.head_owned && u_check.head.written
-                              && u_check.head.value != '0);
+      CoverValueRead :
+      cover (u_check.head_owned && u_check.head.written && u_check.head.value != '0);
       CoverSecondTurnValue : cover (u_check.head_owned && u_check.head.written && turns_q == 2'd2);
-      CoverSecondTurnUnwritten : cover (u_check.head_owned && !u_check.head.written
-                                        && turns_q == 2'd2 && left_value_q);
-      CoverReadAfterRelease : cover (u_check.pop && u_check.head.tracked && u_check.head.discard
-                                     && left_value_q);
+      CoverSecondTurnUnwritten :
+      cover (u_check.head_owned && !u_check.head.written && turns_q == 2'd2 && left_value_q);
+      CoverReadAfterRelease :
+      cover (u_check.pop && u_check.head.tracked && u_check.head.discard && left_value_q);
     end
   end
 `endif

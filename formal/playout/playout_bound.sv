@@ -208,7 +208,7 @@ module playout_bound
   assign rd_ready = rst_n && (registered ? credit_q : outstanding < 5'(capacity));
 
   always_ff @(posedge clk_i) begin
-    pipe_q   <= {pipe_q[PIPE_LEN-2:0], rd_valid && rd_ready};
+    pipe_q <= {pipe_q[PIPE_LEN-2:0], rd_valid && rd_ready};
     queued_q <= queued_q + 5'(arrive) - 5'(rd_data_valid && rd_data_ready);
     credit_q <= rst_n && (outstanding + 5'(rd_valid && rd_ready)
                           - 5'(rd_data_valid && rd_data_ready) < 5'(capacity));
@@ -245,13 +245,13 @@ module playout_bound
   localparam logic [1:0] FILL = 2'd1;
   localparam logic [1:0] SEND = 2'd2;
 
-  logic [      1:0] dut_state;
+  logic [1:0] dut_state;
   logic [SYM_W-1:0] unfetched;  // symbols opened and not yet prefetched
-  logic             ring_legal;  // states, pointer, clear counts, the playing slot
-  logic             ring_symbols;  // occupied slots hold the last symbols opened, in ring order
-  logic             waits_legal;  // waiting play-outs are the last one or two prefetches
-  logic             sequencer_legal;  // sequencer counts and the armed symbol agree
-  logic             reads_balance;  // reads in the port are the sequencer's pending and dropped beats
+  logic ring_legal;  // states, pointer, clear counts, the playing slot
+  logic ring_symbols;  // occupied slots hold the last symbols opened, in ring order
+  logic waits_legal;  // waiting play-outs are the last one or two prefetches
+  logic sequencer_legal;  // sequencer counts and the armed symbol agree
+  logic reads_balance;  // reads in the port are the sequencer's pending and dropped beats
 
   assign dut_state = 2'(dut.state_q);
   assign unfetched = next_open_q - next_fetch_q;
@@ -310,10 +310,10 @@ module playout_bound
     end
     if (wait_valid_q == 2'b11) begin
       if (wait_q[0] == wait_q[1]) waits_legal = 1'b0;
-      if (wait_symbol_q[wait_q[0] < wait_q[1] ? 0 : 1] != next_fetch_q - SYM_W'(1)) begin
+      if (wait_symbol_q[wait_q[0]<wait_q[1]?0 : 1] != next_fetch_q - SYM_W'(1)) begin
         waits_legal = 1'b0;
       end
-      if (wait_symbol_q[wait_q[0] < wait_q[1] ? 1 : 0] != next_fetch_q - SYM_W'(2)) begin
+      if (wait_symbol_q[wait_q[0]<wait_q[1]?1 : 0] != next_fetch_q - SYM_W'(2)) begin
         waits_legal = 1'b0;
       end
     end
@@ -371,9 +371,10 @@ module playout_bound
 
       // Reachability
       CoverPlayed : cover (pre_valid && pre_last && !pre_abort);
-      CoverPlayedSlowest : cover (pre_valid && pre_last && !pre_abort && latency == 4'd8
-                                  && lead == 5'd12);
-      CoverPlayedLikeBuffer : cover (pre_valid && pre_last && !pre_abort && latency == 4'd5
+      CoverPlayedSlowest :
+      cover (pre_valid && pre_last && !pre_abort && latency == 4'd8 && lead == 5'd12);
+      CoverPlayedLikeBuffer :
+      cover (pre_valid && pre_last && !pre_abort && latency == 4'd5
                                      && capacity == 4'd6 && registered && lead == 5'd12);
       CoverAborted : cover (pre_valid && pre_abort);
       CoverRefused : cover (abandoned != '0);

@@ -35,12 +35,12 @@ module playout_checker
   // A symbol advanced by the play-out and not abandoned since starts on the
   // cycle after its play-out event and sends K beats without a gap, K from
   // its prefetch snapshot.
-  logic               armed_q;  // a symbol is between advance and its first beat
-  logic [  SYM_W-1:0] armed_symbol_q;
-  logic [    K_W-1:0] armed_k_q;
-  logic               expect_first_q;
-  logic [    K_W-1:0] beats_left_q;
-  logic               armed_plays;
+  logic             armed_q;  // a symbol is between advance and its first beat
+  logic [SYM_W-1:0] armed_symbol_q;
+  logic [  K_W-1:0] armed_k_q;
+  logic             expect_first_q;
+  logic [  K_W-1:0] beats_left_q;
+  logic             armed_plays;
 
   assign armed_plays = armed_q && ev_playout_i.valid && ev_playout_i.symbol == armed_symbol_q
                        && !ev_abandon_i;
@@ -161,17 +161,16 @@ module playout_checker
 
   assign first_on_instant  = !expect_first_q
                              || (pre_valid_i && pre_first_i && pre_symbol_i == armed_symbol_q);
-  assign first_only_there  = !pre_first_i || expect_first_q;
-  assign kth_is_last       = !(pre_valid_i && !pre_last_i) || pre_first_i
-                             || beats_left_q != K_W'(1);
+  assign first_only_there = !pre_first_i || expect_first_q;
+  assign kth_is_last = !(pre_valid_i && !pre_last_i) || pre_first_i || beats_left_q != K_W'(1);
   assign last_is_kth       = !(pre_valid_i && pre_last_i && !pre_abort_i)
                              || (pre_first_i ? armed_k_q == K_W'(1) : beats_left_q == K_W'(1));
-  assign none_left         = !(pre_valid_i && pre_last_i && !pre_abort_i) || reads_q == '0;
-  assign no_gap            = !beat_open_q || (pre_valid_i && !pre_first_i);
-  assign abort_ends        = !abandon_open_q || (pre_last_i && pre_abort_i);
-  assign abort_on_step     = !pre_abort_i || (pre_valid_i && pre_last_i && abandon_q);
+  assign none_left = !(pre_valid_i && pre_last_i && !pre_abort_i) || reads_q == '0;
+  assign no_gap = !beat_open_q || (pre_valid_i && !pre_first_i);
+  assign abort_ends = !abandon_open_q || (pre_last_i && pre_abort_i);
+  assign abort_on_step = !pre_abort_i || (pre_valid_i && pre_last_i && abandon_q);
   assign quiet_after_abort = !abort_q || !pre_valid_i;
-  assign one_playing       = playing_count <= 2'd1;
+  assign one_playing = playing_count <= 2'd1;
   assign read_playing      = !rd_valid_i || (rd_slot_i < 2'(DL_SLOTS)
                                              && slot_state_i[rd_slot_i] == SLOT_PLAYING);
   assign advance_receiving = !advance_i || (advance_slot_i < 2'(DL_SLOTS)
@@ -207,9 +206,10 @@ module playout_checker
   `MFH_ASSERT(FirstOnlyThere, pre_first_i |-> expect_first_q, clk_i, rst_ni)
   `MFH_ASSERT(KthBeatIsLast, pre_valid_i && !pre_last_i && !pre_first_i |-> beats_left_q != K_W'(1),
               clk_i, rst_ni)
-  `MFH_ASSERT(LastIsKthBeat,
-              pre_valid_i && pre_last_i && !pre_abort_i |->
-                  (pre_first_i ? armed_k_q == K_W'(1) : beats_left_q == K_W'(1)), clk_i, rst_ni)
+  `MFH_ASSERT(
+      LastIsKthBeat,
+      pre_valid_i && pre_last_i && !pre_abort_i |-> (pre_first_i ? armed_k_q == K_W'(1) : beats_left_q == K_W'(1)),
+      clk_i, rst_ni)
   `MFH_ASSERT(NoneLeftBehind, pre_valid_i && pre_last_i && !pre_abort_i |-> reads_q == '0, clk_i,
               rst_ni)
   `MFH_ASSERT(NoGapInSymbol, pre_valid_i && !pre_last_i |=> pre_valid_i && !pre_first_i, clk_i,
@@ -221,15 +221,21 @@ module playout_checker
               rst_ni)
   `MFH_ASSERT(QuietAfterAbort, pre_abort_i |=> !pre_valid_i, clk_i, rst_ni)
   `MFH_ASSERT(OnePlaying, playing_count <= 2'd1, clk_i, rst_ni)
-  `MFH_ASSERT(ReadPlayingSlot, rd_valid_i |-> rd_slot_i < 2'(DL_SLOTS)
-                               && slot_state_i[rd_slot_i] == SLOT_PLAYING, clk_i, rst_ni)
-  `MFH_ASSERT(AdvanceReceiving, advance_i |-> advance_slot_i < 2'(DL_SLOTS)
-                                && slot_state_i[advance_slot_i] == SLOT_RECEIVING, clk_i, rst_ni)
-  `MFH_ASSERT(ReleaseOccupied, release_i |-> release_slot_i < 2'(DL_SLOTS)
-              && slot_state_i[release_slot_i] inside {SLOT_RECEIVING, SLOT_PLAYING}, clk_i, rst_ni)
+  `MFH_ASSERT(ReadPlayingSlot,
+              rd_valid_i |-> rd_slot_i < 2'(DL_SLOTS) && slot_state_i[rd_slot_i] == SLOT_PLAYING,
+              clk_i, rst_ni)
+  `MFH_ASSERT(
+      AdvanceReceiving,
+      advance_i |-> advance_slot_i < 2'(DL_SLOTS) && slot_state_i[advance_slot_i] == SLOT_RECEIVING,
+      clk_i, rst_ni)
+  `MFH_ASSERT(
+      ReleaseOccupied,
+      release_i |-> release_slot_i < 2'(DL_SLOTS) && slot_state_i[release_slot_i] inside {SLOT_RECEIVING, SLOT_PLAYING},
+      clk_i, rst_ni)
   `MFH_ASSERT(RefusedSlotReturned, refused_returned, clk_i, rst_ni)
-  `MFH_ASSERT(RefusalCounted, abandoned_i inside {3'd0, 3'd1}
-              && (abandoned_i == 3'd1) == release_receiving, clk_i, rst_ni)
+  `MFH_ASSERT(RefusalCounted,
+              abandoned_i inside {3'd0, 3'd1} && (abandoned_i == 3'd1) == release_receiving, clk_i,
+              rst_ni)
 `endif
 
 endmodule
