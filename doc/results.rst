@@ -401,8 +401,35 @@ properties, and the DL element harness with its invariants, also run at the
 proof size in the ``ctb_props`` bench of ``make test-ctb``. The play-out
 harness and its invariants run in the proof only.
 
+In simulation each bound tracker takes a random slot at reset and a new
+random element of its bank, below the highest layer and RE written so far,
+before every turn of that slot. The counts below are the reads of tracked
+elements from their own slots that the bound checkers compared.
+
+.. list-table:: Tracked reads checked in simulation
+   :header-rows: 1
+
+   * - bench
+     - reads checked
+     - of them after a write
+   * - ``make test-ctb``, DL bench
+     - 1,435
+     - 785
+   * - ``make test-ctb``, UL bench
+     - 1,236
+     - 1,166
+   * - ``make test-ctb``, ``ctb_props`` (proof size, one element per reset)
+     - not counted (265,345 beats, each checked for order and discard)
+     - 335
+   * - ``make test-top``, DL buffer, 78 tests
+     - 6,737
+     - 2,558
+   * - ``make test-top``, UL buffer, 78 tests
+     - 636
+     - 636
+
 The times below were taken on the shared 8-core machine at a load average
-of about 13. The whole of ``make formal JOBS=1`` took 9 min 16 s.
+of about 15. The whole of ``make formal JOBS=1`` took 7 min 33 s.
 
 .. list-table:: Proofs (``time make formal JOBS=1``, one task at a time)
    :header-rows: 1
@@ -417,7 +444,7 @@ of about 13. The whole of ``make formal JOBS=1`` took 9 min 16 s.
        no two accesses with different elements on one word
      - 4 lanes, 8 REs
      - one step (combinational)
-     - 2 s
+     - 3 s
    * - ``formal-ctb``, ``addr_full_range``
      - a lane is valid exactly when enabled and inside the carrier
      - 16 lanes, 3,300 REs
@@ -428,22 +455,22 @@ of about 13. The whole of ``make formal JOBS=1`` took 9 min 16 s.
        banks take one lane
      - 16 lanes, 3,300 REs
      - one step (combinational)
-     - 7 s
+     - 5 s
    * - ``formal-ctb``, ``addr_full_skew``
      - every enabled bank is the element's bank ``(k + l) mod 16``
      - 16 lanes, 3,300 REs
      - one step (combinational)
-     - 6 s
+     - 5 s
    * - ``formal-ctb``, ``addr_full_address``
      - every enabled bank gets the element's word ``l x 207 + floor(k / 16)``
      - 16 lanes, 3,300 REs
      - one step (combinational)
-     - 26 s
+     - 18 s
    * - ``formal-ctb``, ``addr_full_injective``
      - two rows and two columns never put different elements on one word
      - 16 lanes, 3,300 REs
      - one step (combinational)
-     - 184 s
+     - 105 s
    * - ``formal-ctb``, ``noloss_prove``
      - nothing lost or duplicated through the DL buffer (below)
      - 4 banks, 4 layers, 8 REs, 3 slots
@@ -453,7 +480,7 @@ of about 13. The whole of ``make formal JOBS=1`` took 9 min 16 s.
      - the cases of the DL element proof are reached, slot reuse included
      - as above
      - cover, depth 32
-     - 40 s
+     - 36 s
    * - ``formal-playout``, ``prove``
      - play-out bound (below)
      - ``K = 12``, 16 layers, 3 slots
@@ -463,24 +490,24 @@ of about 13. The whole of ``make formal JOBS=1`` took 9 min 16 s.
      - the cases of the play-out proof are reached
      - as above
      - cover, depth 30
-     - 186 s
+     - 172 s
    * - ``formal-egress``, ``prove``
      - egress sequence numbers rise by one per stream
      - shipped size
      - induction, depth 1, unbounded
-     - 39 s
+     - 40 s
    * - ``formal-egress``, ``cover``
      - a third frame of one stream and a killed frame are reached
      - shipped size
      - cover, depth 9
-     - 4 s
+     - 6 s
 
 The address tasks are combinational, so their one step covers every
 input, which makes them complete proofs at their size. The ``full_*`` tasks
 split the six address properties of ``ctb_addr_props.sv`` over five runs
 at full size. ``addr_full_injective`` is the longest. On it Yices ran for
 4.5 minutes and Boolector for 3.5 minutes without an answer before we
-stopped them, where Bitwuzla took 2 to 3 minutes, and abc bmc3 does not
+stopped them, where Bitwuzla took 1.75 to 3 minutes, and abc bmc3 does not
 take a model without flops, so the task stays on Bitwuzla.
 
 DL buffer: nothing lost or duplicated
@@ -560,8 +587,8 @@ the proof closes by k-induction at depth 6.
 The cover task shows that the proof reaches slot reuse. The tracked element
 is read back with a nonzero value, read back again in a second turn of its
 slot, read as zero there after a nonzero value in the first turn, and read
-from its slot after that slot was released. The last of these is reached at
-step 25 of 32.
+from its slot after that slot was released. All four are reached by step 25
+of 32.
 
 The proof leaves out:
 

@@ -183,6 +183,6 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
 - `.ci/run` took 16 min 47 s on an 8-core machine (`make test` 352 s,
   `make mutants` 610 s, `make formal` 955 s on two jobs beside the others),
   and has not been timed again since the proofs became unbounded. `make formal
-  JOBS=1` now takes 9 min 16 s on one core of a loaded machine, with no task
-  over 3.1 minutes (`doc/results.rst`). It has not been timed on a 2-core
+  JOBS=1` now takes 7 min 33 s on one core of a loaded machine, with no task
+  over 3 minutes (`doc/results.rst`). It has not been timed on a 2-core
   machine. There `make test` alone took 652 s on an earlier tree.
