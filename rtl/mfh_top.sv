@@ -160,6 +160,8 @@ module mfh_top
   mfh_slot_state_e [DL_SLOTS-1:0]            dl_slot_state;
   logic            [DL_SLOTS-1:0][SYM_W-1:0] dl_slot_symbol;
   logic            [         2:0]            dl_ring_abandoned;
+  logic                                      dl_alloc_free;
+  logic            [         2:0]            dl_occupancy;
   logic                                      dl_wr_valid;
   logic            [         1:0]            dl_wr_slot;
   logic            [ LAYER_W-1:0]            dl_wr_layer;
@@ -195,6 +197,8 @@ module mfh_top
       .slot_state_o   (dl_slot_state),
       .slot_symbol_o  (dl_slot_symbol),
       .abandoned_o    (dl_ring_abandoned),
+      .alloc_free_o   (dl_alloc_free),
+      .occupancy_o    (dl_occupancy),
       .ready_o        (dl_ring_ready),
       .wr_valid_i     (dl_wr_valid),
       .wr_slot_i      (dl_wr_slot),
@@ -214,6 +218,16 @@ module mfh_top
       .rd_discard_o   (dl_rd_discard)
   );
 
+  // DL ALLOCATION ANSWER
+  // Formed here from the ring's registers exactly as the ring forms it, so
+  // that the timebase's events reach the section table, the UL contexts and
+  // the counters through no other unit
+  logic       dl_open_ok;
+  logic [2:0] dl_abandon_count;
+
+  assign dl_open_ok       = ev_dl_open.valid && !ev_abandon && dl_alloc_free;
+  assign dl_abandon_count = ev_abandon ? dl_occupancy : '0;
+
   // SECTION TABLE
   mfh_dl_ctx_t [DL_SLOTS-1:0] dl_ctx;
   mfh_st_req_t                st_req;
@@ -228,7 +242,7 @@ module mfh_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .ev_dl_open_i     (ev_dl_open),
-      .dl_open_ok_i     (dl_alloc_ok),
+      .dl_open_ok_i     (dl_open_ok),
       .dl_open_slot_i   (dl_alloc_slot),
       .ev_dl_close_i    (ev_dl_close),
       .play_start_i     (play_start),
@@ -260,6 +274,7 @@ module mfh_top
       .next_open_symbol_i(next_open_symbol),
       .next_open_valid_i (next_open_valid),
       .dl_ctx_i          (dl_ctx),
+      .slot_state_i      (dl_slot_state),
       .st_req_o          (st_req),
       .st_rsp_i          (st_rsp),
       .wr_valid_o        (dl_wr_valid),
@@ -311,12 +326,12 @@ module mfh_top
   // DOWNLINK COUNTER EVENTS
   logic [2:0] open_abandoned;
 
-  assign open_abandoned = {2'b00, ev_dl_open.valid & ~dl_alloc_ok};
+  assign open_abandoned = {2'b00, ev_dl_open.valid & ~dl_open_ok};
 
   always_comb begin
     dl_cnt_ev            = ingress_cnt_ev;
     dl_cnt_ev.dl_missing = dl_missing;
-    dl_cnt_ev.abandoned  = tb_abandoned + dl_ring_abandoned + playout_abandoned + open_abandoned;
+    dl_cnt_ev.abandoned  = tb_abandoned + dl_abandon_count + playout_abandoned + open_abandoned;
     dl_cnt_ev.dl_played  = playout_played;
     dl_cnt_ev.time_step  = tb_step;
   end
@@ -334,6 +349,8 @@ module mfh_top
   logic            [            1:0]                 ul_release_slot;
   logic                                              ul_abandon;
   logic            [            2:0]                 ul_ring_abandoned;
+  logic                                              ul_alloc_free;
+  logic            [            2:0]                 ul_occupancy;
   logic                                              ul_ring_ready;
   logic                                              ul_wr_valid;
   logic            [            1:0]                 ul_wr_slot;
@@ -346,7 +363,7 @@ module mfh_top
   logic                                              desc_rd_valid;
   logic            [   UL_CTX_W-1:0]                 desc_rd_ctx;
   logic            [ UL_ENTRY_W-1:0]                 desc_rd_entry;
-  logic                                              desc_rd_ready;
+  logic                                              desc_rd_ack;
   mfh_ul_desc_t                                      desc_rd_data;
   logic                                              sect_done;
   logic            [   UL_CTX_W-1:0]                 sect_done_ctx;
@@ -361,7 +378,7 @@ module mfh_top
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .ev_dl_open_i       (ev_dl_open),
-      .dl_open_ok_i       (dl_alloc_ok),
+      .dl_open_ok_i       (dl_open_ok),
       .ev_dl_open_start_i (ev_dl_open_start),
       .ev_abandon_i       (ev_abandon),
       .block_time_ahead_i (block_time_ahead),
@@ -395,7 +412,7 @@ module mfh_top
       .desc_rd_valid_i    (desc_rd_valid),
       .desc_rd_ctx_i      (desc_rd_ctx),
       .desc_rd_entry_i    (desc_rd_entry),
-      .desc_rd_ready_o    (desc_rd_ready),
+      .desc_rd_ack_o      (desc_rd_ack),
       .desc_rd_data_o     (desc_rd_data),
       .sect_done_i        (sect_done),
       .sect_done_ctx_i    (sect_done_ctx),
@@ -432,10 +449,12 @@ module mfh_top
       .advance_slot_i (ul_advance_slot),
       .release_i      (ul_release),
       .release_slot_i (ul_release_slot),
-      .abandon_i      (ul_abandon),
+      .abandon_i      (ev_abandon),
       .slot_state_o   (ul_slot_state),
       .slot_symbol_o  (ul_slot_symbol),
       .abandoned_o    (ul_ring_abandoned),
+      .alloc_free_o   (ul_alloc_free),
+      .occupancy_o    (ul_occupancy),
       .ready_o        (ul_ring_ready),
       .wr_valid_i     (ul_wr_valid),
       .wr_slot_i      (ul_wr_slot),
@@ -457,7 +476,7 @@ module mfh_top
 
   // UPLINK SCHEDULER AND PACER
   logic        [FRAME_BYTES_W-1:0] pace_bytes;
-  logic                            pace_ok;
+  logic        [      PACER_W-1:0] pace_level;
   logic                            pace_take;
   logic                            pkt_valid;
   logic                            pkt_ready;
@@ -475,14 +494,14 @@ module mfh_top
       .desc_rd_valid_o  (desc_rd_valid),
       .desc_rd_ctx_o    (desc_rd_ctx),
       .desc_rd_entry_o  (desc_rd_entry),
-      .desc_rd_ready_i  (desc_rd_ready),
+      .desc_rd_ack_i    (desc_rd_ack),
       .desc_rd_data_i   (desc_rd_data),
       .sect_done_o      (sect_done),
       .sect_done_ctx_o  (sect_done_ctx),
       .sect_done_entry_o(sect_done_entry),
       .busy_o           (sched_busy),
       .pace_bytes_o     (pace_bytes),
-      .pace_ok_i        (pace_ok),
+      .pace_level_i     (pace_level),
       .pace_take_o      (pace_take),
       .pkt_valid_o      (pkt_valid),
       .pkt_ready_i      (pkt_ready),
@@ -497,7 +516,7 @@ module mfh_top
       .overhead_i    (cfg_active.pacer_overhead),
       .max_pkt_prbs_i(cfg_derived.max_pkt_prbs),
       .frame_bytes_i (pace_bytes),
-      .ok_o          (pace_ok),
+      .level_o       (pace_level),
       .take_i        (pace_take)
   );
 
@@ -546,10 +565,13 @@ module mfh_top
     ul_cnt_ev.ul_killed     = egress_killed;
   end
 
-  // Ring outputs that no unit reads. The UL ring never clears, so its ready
-  // and abandon count carry nothing.
+  // Outputs that no unit reads. The UL ring never clears, so its ready and
+  // abandon count carry nothing. It takes the abandon from the timebase
+  // itself rather than through the UL contexts, which keeps that path
+  // inside two units. The DL ring's own answer and count are formed above.
   logic unused_ring;
   assign unused_ring = ^{ul_ring_abandoned, ul_ring_ready, ev_sym_start, ev_playout.cfg,
-                         cfg_pending_derived};
+                         cfg_pending_derived, ul_abandon, ul_alloc_free, ul_occupancy, dl_alloc_ok,
+                         dl_ring_abandoned};
 
 endmodule

@@ -51,7 +51,7 @@ module mfh_ul_ctx
     input  logic                                           desc_rd_valid_i,
     input  logic         [   UL_CTX_W-1:0]                 desc_rd_ctx_i,
     input  logic         [ UL_ENTRY_W-1:0]                 desc_rd_entry_i,
-    output logic                                           desc_rd_ready_o,
+    output logic                                           desc_rd_ack_o,
     output mfh_ul_desc_t                                   desc_rd_data_o,
     input  logic                                           sect_done_i,
     input  logic         [   UL_CTX_W-1:0]                 sect_done_ctx_i,
@@ -176,11 +176,17 @@ module mfh_ul_ctx
   logic [UL_CONTEXTS-1:0]            ctx_open;
   logic [UL_CONTEXTS-1:0][PRB_W-1:0] ctx_prbs;
   logic [UL_CONTEXTS-1:0]            retire_sel;
+  logic [   UL_SLOTS-1:0]            slot_full;
 
+  // A slot is FULL exactly while a full context holds it
   always_comb begin
+    slot_full = '0;
     for (int c = 0; c < UL_CONTEXTS; c++) begin
       ctx_open[c] = (state_q[c] == CTX_OPEN) && !expired_q[c];
       ctx_prbs[c] = cfg_q[c].prbs;
+      for (int slot = 0; slot < UL_SLOTS; slot++) begin
+        if ((state_q[c] == CTX_FULL) && (slot_q[c] == 2'(slot))) slot_full[slot] = 1'b1;
+      end
     end
   end
 
@@ -196,6 +202,7 @@ module mfh_ul_ctx
       .ctx_symbol_i       (symbol_q),
       .ctx_prbs_i         (ctx_prbs),
       .ctx_free_i         (retire_sel),
+      .slot_full_i        (slot_full),
       .abandon_i          (ev_abandon_i),
       .claim_o            (claim),
       .claim_ctx_o        (claim_ctx),
@@ -224,10 +231,21 @@ module mfh_ul_ctx
       .incomplete_o       (incomplete_o)
   );
 
+  // The busy bits are registered here, so that they reach the ring requests
+  // through no other unit. A drain is then seen one cycle later.
+  logic [UL_CONTEXTS-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) busy_q <= '0;
+    else busy_q <= busy_i;
+  end
+
   // RETIRE
   // One context per cycle leaves by expiry or drain. The release port goes
   // to an overrun first, because the new symbol's column 0 is already on its
-  // way. A context that needs the port while an overrun holds it waits.
+  // way. A context that needs the port while an overrun holds it waits. The
+  // ring requests do not wait for an abandon, which frees every context and
+  // takes priority in the ring.
   logic [UL_CONTEXTS-1:0] victim;
   logic [UL_CONTEXTS-1:0] drained;
   logic [UL_CONTEXTS-1:0] needs_port;
@@ -235,6 +253,7 @@ module mfh_ul_ctx
   logic [UL_CONTEXTS-1:0] freeing;
   logic [   UL_CTX_W-1:0] retire_ctx;
   logic [   UL_CTX_W-1:0] victim_ctx;
+  logic                   retire_any;
   logic                   retire;
   logic [            1:0] retire_slot;
 
@@ -244,7 +263,7 @@ module mfh_ul_ctx
     victim_ctx = '0;
     for (int c = 0; c < UL_CONTEXTS; c++) begin
       victim[c] = overrun && (state_q[c] == CTX_FULL) && (slot_q[c] == overrun_slot);
-      drained[c] = (state_q[c] == CTX_FULL) && (pending_q[c] == '0) && !busy_i[c];
+      drained[c] = (state_q[c] == CTX_FULL) && (pending_q[c] == '0) && !busy_q[c];
       needs_port[c] = (state_q[c] == CTX_FULL)
           || (landing && (landing_ctx == UL_CTX_W'(c)) && (state_q[c] == CTX_FILL));
       eligible[c] = ((state_q[c] != CTX_FREE) && expired_q[c]) || drained[c];
@@ -254,8 +273,9 @@ module mfh_ul_ctx
     for (int c = UL_CONTEXTS - 1; c >= 0; c--) begin
       if (eligible[c]) retire_ctx = UL_CTX_W'(c);
     end
-    retire = (|eligible) && !ev_abandon_i;
-    if (retire) retire_sel[retire_ctx] = 1'b1;
+    retire_any = |eligible;
+    retire = retire_any && !ev_abandon_i;
+    if (retire_any) retire_sel[retire_ctx] = 1'b1;
     retire_slot = (state_q[retire_ctx] == CTX_FULL) ? slot_q[retire_ctx] : landing_slot;
   end
 
@@ -266,7 +286,7 @@ module mfh_ul_ctx
     end
   end
 
-  assign ring_release_o      = !ev_abandon_i && (overrun || (retire && needs_port[retire_ctx]));
+  assign ring_release_o      = overrun || (retire_any && needs_port[retire_ctx]);
   assign ring_release_slot_o = overrun ? overrun_slot : retire_slot;
   assign ring_abandon_o      = ev_abandon_i;
 
@@ -348,16 +368,23 @@ module mfh_ul_ctx
 
   // DESCRIPTOR RAM
   // Stores take the single port. Any UL request holds off the scheduler's
-  // read in its cycle, which keeps the ready off the lookup path.
+  // read in its cycle. The read is made once and acknowledged from a
+  // register in the cycle its data is out.
   logic                       desc_read;
+  logic                       desc_ack_q;
   logic                       ram_en;
   logic         [INDEX_W-1:0] ram_addr;
   mfh_ul_desc_t               ram_wdata;
 
-  assign desc_rd_ready_o = !req_ul;
-  assign desc_read       = desc_rd_valid_i && desc_rd_ready_o;
-  assign ram_en          = store || desc_read;
-  assign ram_addr        = store ? {req_ctx, req_entry} : {desc_rd_ctx_i, desc_rd_entry_i};
+  assign desc_read     = desc_rd_valid_i && !req_ul && !desc_ack_q;
+  assign desc_rd_ack_o = desc_ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) desc_ack_q <= 1'b0;
+    else desc_ack_q <= desc_read;
+  end
+  assign ram_en   = store || desc_read;
+  assign ram_addr = store ? {req_ctx, req_entry} : {desc_rd_ctx_i, desc_rd_entry_i};
 
   always_comb begin
     ram_wdata.section   = st_req_i.section;
@@ -428,14 +455,20 @@ module mfh_ul_ctx
   // SECTION COUNTS
   // The sections left at an expiry, an abandon or an overrun are captured in
   // the cycle of the free and counted over the next two cycles. A section
-  // whose last packet starts in that cycle is not counted. An abandon frees
-  // every context at once, so its sections go to the late count one context
-  // per cycle, and an expiry in between takes its turn first.
+  // whose last packet starts in that cycle is not counted. The scheduler
+  // reports that start in the next cycle, so its sect_done is taken out
+  // then. An abandon frees every context at once, so its sections go to the
+  // late count one context per cycle, and an expiry in between takes its
+  // turn first.
   logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] abandoned_q;
-  logic [UL_ENTRIES-1:0] late_sections_q;
-  logic [UL_ENTRIES-1:0] overrun_sections_q;
-  logic [   COUNT_W-1:0] late_q;
-  logic [   COUNT_W-1:0] overrun_q;
+  logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] abandoned;
+  logic                                   abandon_fresh_q;  // captured in the cycle before
+  logic [ UL_ENTRIES-1:0]                 late_sections_q;
+  logic [ UL_ENTRIES-1:0]                 overrun_sections_q;
+  logic [   UL_CTX_W-1:0]                 late_ctx_q;
+  logic [   UL_CTX_W-1:0]                 overrun_ctx_q;
+  logic [    COUNT_W-1:0]                 late_q;
+  logic [    COUNT_W-1:0]                 overrun_q;
 
   function automatic logic [COUNT_W-1:0] count_sections(input logic [UL_ENTRIES-1:0] sections);
     logic [UL_ENTRIES-1:0][COUNT_W-1:0] sum;
@@ -449,29 +482,37 @@ module mfh_ul_ctx
     return sum[0];
   endfunction
 
+  assign abandoned = abandon_fresh_q ? (abandoned_q & ~done_mask) : abandoned_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abandoned_q        <= '0;
+      abandon_fresh_q    <= 1'b0;
       late_sections_q    <= '0;
       overrun_sections_q <= '0;
+      late_ctx_q         <= '0;
+      overrun_ctx_q      <= '0;
       late_q             <= '0;
       overrun_q          <= '0;
     end else begin
-      abandoned_q     <= abandoned_q >> UL_ENTRIES;
-      late_sections_q <= abandoned_q[0];
+      abandoned_q     <= abandoned >> UL_ENTRIES;
+      late_sections_q <= abandoned[0];
+      late_ctx_q      <= retire_ctx;
+      abandon_fresh_q <= ev_abandon_i;
       if (retire && expired_q[retire_ctx]) begin
-        abandoned_q     <= abandoned_q;
+        abandoned_q     <= abandoned;
         late_sections_q <= pending_q[retire_ctx] & ~done_mask[retire_ctx];
       end
       if (ev_abandon_i) begin
-        abandoned_q <= (abandoned_q >> UL_ENTRIES) | (pending_q & ~done_mask);
+        abandoned_q <= (abandoned >> UL_ENTRIES) | (pending_q & ~done_mask);
       end
       overrun_sections_q <= '0;
+      overrun_ctx_q      <= victim_ctx;
       if (overrun && !ev_abandon_i) begin
         overrun_sections_q <= pending_q[victim_ctx] & ~done_mask[victim_ctx];
       end
-      late_q    <= count_sections(late_sections_q);
-      overrun_q <= count_sections(overrun_sections_q);
+      late_q    <= count_sections(late_sections_q & ~done_mask[late_ctx_q]);
+      overrun_q <= count_sections(overrun_sections_q & ~done_mask[overrun_ctx_q]);
     end
   end
 
