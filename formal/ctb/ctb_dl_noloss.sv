@@ -43,6 +43,8 @@ module ctb_dl_noloss #(
   mfh_slot_state_e [   SLOTS-1:0]            slot_state;
   logic            [   SLOTS-1:0][SYM_W-1:0] slot_symbol;
   logic            [         2:0]            abandoned;
+  logic                                      alloc_free;
+  logic            [         2:0]            occupancy;
   logic                                      ready;
   logic                                      wr_discard;
   logic                                      rd_ready;
@@ -72,6 +74,8 @@ module ctb_dl_noloss #(
       .slot_state_o   (slot_state),
       .slot_symbol_o  (slot_symbol),
       .abandoned_o    (abandoned),
+      .alloc_free_o   (alloc_free),
+      .occupancy_o    (occupancy),
       .ready_o        (ready),
       .wr_valid_i     (wr_valid_i),
       .wr_slot_i      (wr_slot_i),
@@ -92,7 +96,7 @@ module ctb_dl_noloss #(
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{alloc_ok, alloc_slot, slot_symbol, abandoned, ready};
+  assign unused_outputs = ^{alloc_ok, alloc_slot, slot_symbol, abandoned, alloc_free, occupancy, ready};
 
   // TRACKED ELEMENT
   ctb_track_checker #(
