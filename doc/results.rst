@@ -577,12 +577,12 @@ elements from their own slots that the bound checkers compared.
    * - ``make test-ctb``, ``ctb_props`` (proof size, one element per reset)
      - not counted (265,345 beats, each checked for order and discard)
      - 335
-   * - ``make test-top``, DL buffer, 78 tests
-     - 6,737
-     - 2,558
-   * - ``make test-top``, UL buffer, 78 tests
-     - 636
-     - 636
+   * - ``make test-top``, DL buffer, 79 tests
+     - 6,741
+     - 2,810
+   * - ``make test-top``, UL buffer, 79 tests
+     - 620
+     - 620
 
 The times below were taken on the shared 8-core machine at a load average
 of about 15. The whole of ``make formal JOBS=1`` took 7 min 33 s.
