@@ -577,10 +577,10 @@ elements from their own slots that the bound checkers compared.
    * - ``make test-ctb``, ``ctb_props`` (proof size, one element per reset)
      - not counted (265,345 beats, each checked for order and discard)
      - 335
-   * - ``make test-top``, DL buffer, 79 tests
+   * - ``make test-top``, DL buffer, 78 tests
      - 6,741
      - 2,810
-   * - ``make test-top``, UL buffer, 79 tests
+   * - ``make test-top``, UL buffer, 78 tests
      - 620
      - 620
 
