@@ -29,8 +29,7 @@ vl_build  = mkdir -p $(1) && \
 # $(call bench_run,command,log,name) runs one bench. A bench that stops on an error,
 # or without its summary line, gets a FAIL line of its own. $(call bench_total,logs)
 # prints the results of a target's benches and fails on any FAIL line.
-bench_run   = mkdir -p $(COVERAGE_DIR)/unit; \
-              $(1) +verilator+coverage+file+$(COVERAGE_DIR)/unit/$(3).dat > $(2) 2>&1; status=$$?; \
+bench_run   = $(1) +verilator+coverage+file+$(basename $(2)).dat > $(2) 2>&1; status=$$?; \
               if [ $$status -ne 0 ] && ! grep -q '^FAIL ' $(2); then \
                 echo "FAIL $(3)_bench stopped with status $$status, see $(2)" >> $(2); fi; \
               grep -q -E '^[0-9]+ passed, [0-9]+ failed' $(2) || \
@@ -39,7 +38,8 @@ bench_total = cat $(1) | grep -v -E '^[0-9]+ passed, [0-9]+ failed'; \
               echo "$$(cat $(1) | grep -c '^PASS ') passed, $$(cat $(1) | grep -c '^FAIL ') failed"; \
               ! cat $(1) | grep -q '^FAIL '
 
-# Line and branch points in every unit model, read by make coverage. Mutant runs clear it.
+# Line and branch points in every bench model. Each bench run leaves its coverage
+# file beside its log, and make coverage merges them.
 COVERAGE_VFLAGS ?= --coverage-line
 COVERAGE_DIR    := $(BUILD)/coverage
 
@@ -128,27 +128,21 @@ formal:
 	@SUMMARY=formal bash dv/run_tests.sh $(FORMAL_TARGETS)
 
 # COVERAGE
-# The top-level tests run again on the test binary, which carries coverage points,
-# to write one file each. The unit benches carry them in their own builds, so their
-# last runs add to the same figures.
-COV_TOP     := $(COVERAGE_DIR)/top
-COV_TOP_BIN := $(TB_BIN)
-COV_TESTS    = $(shell cat $(TB_TESTS) 2> /dev/null | awk '!/^\#/ && NF {print $$1}')
+# make test leaves one coverage file per unit bench and per top-level test. A
+# file that is missing or older than the RTL fails the report.
+COV_TESTS      = $(shell cat $(TB_TESTS) 2> /dev/null | awk '!/^\#/ && NF {print $$1}')
+COVERAGE_DATA  = $(COVERAGE_LOGS:.log=.dat) $(addprefix $(TB_BUILD)/coverage/,$(addsuffix .dat,$(COV_TESTS)))
+COVERAGE_COVER = $(addprefix $(TB_BUILD)/logs/,$(addsuffix .log,$(COV_TESTS)))
 
-$(COV_TOP)/%.result: $(COV_TOP_BIN) FORCE
-	@mkdir -p $(@D); seed=$$(cat $(TB_TESTS) | awk '$$1 == "$*" {print $$2}'); \
-	timeout 600 $(COV_TOP_BIN) +TEST=$* +verilator+seed+$$seed +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(@D)/$*.dat > $(@D)/$*.log 2>&1; \
-	grep -E '^(PASS|FAIL) $*( |$$)' $(@D)/$*.log | tail -1 > $@; \
-	[ -s $@ ] || echo "FAIL $* no result" > $@
-
-coverage-report: $(COVERAGE_LOGS) $(addprefix $(COV_TOP)/,$(addsuffix .result,$(COV_TESTS)))
-	@echo "top-level tests on the coverage model: $$(cat $(COV_TOP)/*.result | grep -c '^PASS ') passed, $$(cat $(COV_TOP)/*.result | grep -c -v '^PASS ') failed"
-	@rm -f $(COVERAGE_DIR)/merged.dat
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(wildcard $(COVERAGE_DIR)/unit/*.dat) \
-	  $(addprefix $(COV_TOP)/,$(addsuffix .dat,$(COV_TESTS)))
+coverage-report:
+	@newest=$$(ls -t $(RTL_SRCS) | head -1); status=0; \
+	for file in $(COVERAGE_DATA); do \
+	  [ $$file -nt $$newest ] || { echo "FAIL coverage_data $$file is missing or older than $$newest, run make test"; status=1; }; \
+	done; exit $$status
+	@mkdir -p $(COVERAGE_DIR); rm -f $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)
 	@python3 dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt --cover-logs $(addprefix $(COV_TOP)/,$(addsuffix .log,$(COV_TESTS)))
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt --cover-logs $(COVERAGE_COVER)
 
 coverage:
 	@SUMMARY=coverage bash dv/run_tests.sh coverage-report

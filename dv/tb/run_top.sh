@@ -3,13 +3,14 @@ set -u
 bin=$1
 lists=$2  # one or more test lists, separated by spaces
 out=$3
-mkdir -p "$out/logs" "$out/results"
-rm -f "$out"/results/*.txt
+mkdir -p "$out/logs" "$out/results" "$out/coverage"
+rm -f "$out"/results/*.txt "$out"/coverage/*.dat
 
 run_one() {
   local name=$1 seed=$2 bin=$3 out=$4
   local log="$out/logs/$name.log"
-  timeout 600 "$bin" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  timeout 600 "$bin" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/coverage/$name.dat" > "$log" 2>&1
   local rc=$?
   local line
   line=$(grep -E "^(PASS|FAIL) $name( |$)" "$log" | tail -1)
