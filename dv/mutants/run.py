@@ -16,9 +16,10 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
 
-# Unoptimized C++ and no coverage points, because a mutant run is mostly its build.
-# CFG_CXXFLAGS_STD comes after the benches' own -CFLAGS, so its -O0 wins.
-MAKE_ARGS = ["CFG_CXXFLAGS_STD=-O0", "COVERAGE_VFLAGS=", "-j2"]
+# Mutant builds use the same flags as make test, so the shared compiler cache
+# already holds every model file that a mutation leaves unchanged.
+MAKE_ARGS = ["-j2"]
+CACHE = Path(os.environ.get("CCACHE_DIR") or ROOT / "build" / "ccache")
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
 
 
@@ -36,15 +37,19 @@ def table_rows(path):
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines]
 
 
-def copy_tree(dest, build_from=None):
-    """The repository without history or build, plus an optional build folder to start from."""
+def copy_tree(dest, target):
+    """The repository without history, and the build folder that make test left for
+    the target (build/ul_ctx for test-ul-ctx). Without one, make builds from scratch."""
+    def skip(folder, names):
+        if Path(folder) == ROOT:
+            return [name for name in names if name in ("build", ".git")]
+        return [name for name in names if name == "formal" or name.endswith((".log", ".dat"))]
+
     shutil.rmtree(dest, ignore_errors=True)
-    shutil.copytree(ROOT, dest, symlinks=True,
-                    ignore=lambda folder, names: [name for name in names if Path(folder) == ROOT
-                                                  and name in ("build", ".git")])
-    if build_from:
-        shutil.copytree(build_from, dest / "build", symlinks=True,
-                        ignore=shutil.ignore_patterns("coverage", "test", "*.log"))
+    shutil.copytree(ROOT, dest, symlinks=True, ignore=skip)
+    folder = Path("build") / target.removeprefix("test-").replace("-", "_")
+    if (ROOT / folder).is_dir():
+        shutil.copytree(ROOT / folder, dest / folder, symlinks=True, ignore=skip)
 
 
 def apply(copy, row):
@@ -67,9 +72,10 @@ def apply(copy, row):
 
 def run_make(copy, target, timeout, log):
     """Returns the exit status, None on a wall-clock time-out, and the output."""
+    env = dict(os.environ, CCACHE_DIR=str(CACHE), CCACHE_BASEDIR=str(copy))
     with log.open("w") as out:
         process = subprocess.Popen(["make", "--no-print-directory", target] + MAKE_ARGS,
-                                   cwd=copy, stdout=out, stderr=subprocess.STDOUT,
+                                   cwd=copy, env=env, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
             status = process.wait(timeout=timeout)
@@ -140,12 +146,11 @@ def main():
         sys.exit(f"run.py: {len(waivers)} waivers, at most {MAX_WAIVERS}")
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # Each test target is built once unmutated, must pass, and its build seeds the
-    # mutants' copies, so make rebuilds only the benches that read the mutated file.
+    # Each test target runs unmutated in the repository itself, on the build that
+    # make test left, and must pass. The mutants' copies start from that build, so
+    # make rebuilds only the benches that read the mutated file.
     def baseline(target):
-        copy = WORK / f"base-{target}"
-        copy_tree(copy)
-        status, output = run_make(copy, target, args.timeout, WORK / f"base-{target}.log")
+        status, output = run_make(ROOT, target, args.timeout, WORK / f"base-{target}.log")
         failed = {name for kind, name in RESULT.findall(output) if kind == "FAIL"}
         passed = "PASS " in output and status is not None and failed <= known
         print(f"BASELINE {target} {'ok' if passed else 'FAILED'}", flush=True)
@@ -156,7 +161,7 @@ def main():
         if not passed:
             return "not-run", f"{row['test']} fails without the mutant"
         copy = WORK / row["id"]
-        copy_tree(copy, WORK / f"base-{row['test']}" / "build")
+        copy_tree(copy, row["test"])
         gone = apply(copy, row)
         if not gone:
             status, output = run_make(copy, row["test"], args.timeout, WORK / f"{row['id']}.log")
