@@ -19,8 +19,9 @@ all: lint test elab
 # a sub-make, so its C++ files share the job slots of the calling make. Call it on a
 # recipe line that starts with +. The model files are not grouped, because a one-line
 # RTL change then leaves most of them as they were and a mutant build takes them
-# from the compiler cache.
-VERILATE  = verilator --cc --exe --main --timing --verilate-jobs 1 $(COVERAGE_VFLAGS)
+# from the compiler cache. Every $display is flushed, so a mutant run can stop at
+# the first FAIL line in a bench log.
+VERILATE  = verilator --cc --exe --main --timing --verilate-jobs 1 --autoflush $(COVERAGE_VFLAGS)
 vl_build  = mkdir -p $(1) && \
             { $(VERILATE) --top-module $(2) -Mdir $(1) -o V$(2) $(3) && \
               $(MAKE) --no-print-directory -C $(1) -f V$(2).mk; } > $(1)/build.log 2>&1 || \

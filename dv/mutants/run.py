@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -37,9 +38,14 @@ def table_rows(path):
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines]
 
 
+def build_folder(target):
+    """Where make test leaves a target's benches and logs (build/ul_ctx for test-ul-ctx)."""
+    return Path("build") / target.removeprefix("test-").replace("-", "_")
+
+
 def copy_tree(dest, target):
-    """The repository without history, and the build folder that make test left for
-    the target (build/ul_ctx for test-ul-ctx). Without one, make builds from scratch."""
+    """The repository without history, and the target's build from make test. Without
+    one, make builds the benches from scratch."""
     def skip(folder, names):
         if Path(folder) == ROOT:
             return [name for name in names if name in ("build", ".git")]
@@ -47,9 +53,22 @@ def copy_tree(dest, target):
 
     shutil.rmtree(dest, ignore_errors=True)
     shutil.copytree(ROOT, dest, symlinks=True, ignore=skip)
-    folder = Path("build") / target.removeprefix("test-").replace("-", "_")
+    folder = build_folder(target)
     if (ROOT / folder).is_dir():
         shutil.copytree(ROOT / folder, dest / folder, symlinks=True, ignore=skip)
+
+
+def first_failure(folder, allowed):
+    """The first FAIL line in the bench logs of a folder that names a test outside allowed."""
+    for log in sorted(folder.glob("*.log")):
+        if log.name == "build.log":
+            continue
+        text = log.read_text(errors="replace")
+        for line in text[:text.rfind("\n") + 1].splitlines():
+            found = RESULT.match(line)
+            if found and found.group(1) == "FAIL" and found.group(2) not in allowed:
+                return line
+    return None
 
 
 def apply(copy, row):
@@ -70,18 +89,28 @@ def apply(copy, row):
     return None
 
 
-def run_make(copy, target, timeout, log):
-    """Returns the exit status, None on a wall-clock time-out, and the output."""
+def run_make(copy, target, timeout, log, allowed=None):
+    """Returns the exit status, None on a wall-clock time-out, and the output. Given
+    the allowed failures, the run stops at the first other failing test."""
     env = dict(os.environ, CCACHE_DIR=str(CACHE), CCACHE_BASEDIR=str(copy))
+    deadline = time.monotonic() + timeout
+    stop = None
     with log.open("w") as out:
         process = subprocess.Popen(["make", "--no-print-directory", target] + MAKE_ARGS,
                                    cwd=copy, env=env, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        while process.poll() is None and time.monotonic() < deadline and not stop:
+            time.sleep(1)
+            if allowed is not None:
+                stop = first_failure(copy / build_folder(target), allowed)
+        running = process.poll() is None
+        if running:
             os.killpg(process.pid, 9)
             process.wait()
+        status = process.returncode
+        if stop:
+            out.write(f"{stop}\nstopped at the first failing test\n")
+        elif running:
             status = None
     return status, log.read_text()
 
@@ -164,7 +193,8 @@ def main():
         copy_tree(copy, row["test"])
         gone = apply(copy, row)
         if not gone:
-            status, output = run_make(copy, row["test"], args.timeout, WORK / f"{row['id']}.log")
+            status, output = run_make(copy, row["test"], args.timeout, WORK / f"{row['id']}.log",
+                                      base_failed | known)
         shutil.rmtree(copy)
         if gone:
             return "gone", gone
