@@ -184,15 +184,19 @@ def unit_rows(modules, registers, top, macro_area):
     return rows
 
 
+def print_table(header, lines):
+    widths = [max(len(line[i]) for line in [header] + lines) for i in range(len(header))]
+    for line in [header] + lines:
+        print("  ".join(f"{field:<{widths[i]}}" for i, field in enumerate(line)).rstrip())
+
+
 def print_unit_table(rows, whole):
     header = ("unit", "cells", "area (um2)", "flops", "largest flop array (bits)")
     lines = [(row["label"], f"{row['cells']}", f"{row['area'] - row['macro_area']:.1f}",
               f"{row['flops']}", f"{row['array'][0]} ({row['array'][1]})") for row in rows]
     lines.append(("whole block", f"{whole['cells']}",
                   f"{whole['area'] - whole['macro_area']:.1f}", f"{whole['flops']}", ""))
-    widths = [max(len(line[i]) for line in [header] + lines) for i in range(len(header))]
-    for line in [header] + lines:
-        print("  ".join(f"{field:<{widths[i]}}" for i, field in enumerate(line)).rstrip())
+    print_table(header, lines)
 
 
 def unit_failures(rows, whole, layout_units=()):
@@ -229,16 +233,35 @@ def size_failures(whole, top):
     return []
 
 
-def parse_timing(path):
-    """Worst setup and hold slack per corner, as printed by timing.tcl."""
-    slack = {}
-    for match in re.finditer(r"^(\w+) (setup|hold) worst_slack_ps (-?[0-9.]+)$",
-                             path.read_text(), flags=re.M):
-        slack[(match.group(1), match.group(2))] = float(match.group(3))
-    for key in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
-        if key not in slack:
-            raise ParseError(f"{path}: no {key[1]} slack at {key[0]}")
-    return slack
+SUMMARY_LINES = (
+    (r"(\w+) (setup|hold) worst_slack_ps (-?[0-9.]+)", lambda m: ((m[1], m[2]), float(m[3]))),
+    (r"(cells|macros|unrouted_nets) (\d+)", lambda m: (m[1], int(m[2]))),
+    (r"(core_area_um2|utilization_pct) ([0-9.]+)", lambda m: (m[1], float(m[2]))),
+)
+SLACK_KEYS = (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))
+LAYOUT_KEYS = ("cells", "macros", "core_area_um2", "utilization_pct", "unrouted_nets")
+
+
+def parse_timing(path, keys=SLACK_KEYS):
+    """The summary section written by timing.tcl, every line of it parsed."""
+    lines = path.read_text().splitlines()
+    if "summary" not in lines or "end summary" not in lines:
+        raise ParseError(f"{path}: no summary section")
+    begin = lines.index("summary") + 1
+    figures = {}
+    for line in lines[begin:lines.index("end summary", begin)]:
+        for pattern, read in SUMMARY_LINES:
+            match = re.fullmatch(pattern, line)
+            if match:
+                key, value = read(match)
+                figures[key] = value
+                break
+        else:
+            raise ParseError(f"{path}: unparsed summary line '{line}'")
+    for key in keys:
+        if key not in figures:
+            raise ParseError(f"{path}: no {' at '.join(reversed(key)) if isinstance(key, tuple) else key}")
+    return figures
 
 
 def parse_paths(path):
@@ -285,7 +308,8 @@ def synth(work, top, lib_dir):
     rotator_area = sum(count * totals(modules, name, macro_area)["area"]
                        for name, count in rotators.items())
     share = 100.0 * rotator_area / std_area
-    slack = parse_timing(dirs["reports"] / "1_synth_timing.rpt")
+    slack = {key: value for key, value in parse_timing(dirs["reports"] / "1_synth_timing.rpt").items()
+             if key in SLACK_KEYS}
     paths = parse_paths(dirs["reports"] / "1_synth_paths.rpt")
 
     rows = [
@@ -316,35 +340,67 @@ def synth(work, top, lib_dir):
 
 
 # LAYOUT
-def pnr(work, top, lib_dir):
+PNR_COLUMNS = ("unit", "cells", "macros", "core (um2)", "util (%)", "WC setup", "WC hold",
+               "BC setup", "BC hold", "DRC", "unrouted")
+
+
+def pnr_figures(work, top):
+    """Layout figures of one unit from its routed timing report and router metrics."""
     dirs = run_dirs(work, top)
-    _, _, whole, failures = unit_report(work, top, lib_dir, ())
-    failures += size_failures(whole, top)
-    print()
+    figures = parse_timing(dirs["reports"] / "6_final_timing.rpt", SLACK_KEYS + LAYOUT_KEYS)
     route_log = dirs["logs"] / "5_2_route.json"
-    route = json.loads(route_log.read_text())
     key = "detailedroute__route__drc_errors"
-    if not isinstance(route.get(key), int):
+    drc = json.loads(route_log.read_text()).get(key)
+    if not isinstance(drc, int):
         raise ParseError(f"{route_log}: no metric {key}")
-    drc = route[key]
+    figures["drc"] = drc
+    return figures
 
-    timing_report = dirs["reports"] / "6_final_timing.rpt"
-    slack = parse_timing(timing_report)
-    unrouted = need(re.search(r"^unrouted_nets (\d+)$", timing_report.read_text(), flags=re.M),
-                    "unrouted net count", timing_report)
-    unrouted = int(unrouted.group(1))
 
-    rows = [("router DRC violations", f"{drc}"), ("unrouted nets", f"{unrouted}")]
-    rows += [(f"worst {check} slack at {corner} (ps)", f"{value:.1f}")
-             for (corner, check), value in sorted(slack.items(), reverse=True)]
-    print_rows(rows)
+def pnr_failures(unit, figures):
+    failures = [f"{unit}: negative {check} slack at {corner} ({figures[(corner, check)]:.1f} ps)"
+                for corner, check in SLACK_KEYS if figures[(corner, check)] < 0]
+    if figures["drc"]:
+        failures.append(f"{unit}: {figures['drc']} router DRC violations")
+    if figures["unrouted_nets"]:
+        failures.append(f"{unit}: {figures['unrouted_nets']} unrouted nets")
+    return failures
 
-    if drc:
-        failures.append(f"{drc} router DRC violations")
-    if unrouted:
-        failures.append(f"{unrouted} unrouted nets")
-    failures += [f"negative {check} slack at {corner} ({value:.1f} ps)"
-                 for (corner, check), value in sorted(slack.items()) if value < 0]
+
+def pnr_row(unit, figures):
+    return (unit, f"{figures['cells']}", f"{figures['macros']}", f"{figures['core_area_um2']:.1f}",
+            f"{figures['utilization_pct']:.1f}",
+            *(f"{figures[key]:.1f}" for key in SLACK_KEYS),
+            f"{figures['drc']}", f"{figures['unrouted_nets']}")
+
+
+def pnr(work, top, lib_dir):
+    """The layout figures of one unit, and its synthesized size checked."""
+    modules = parse_stat(run_dirs(work, top)["reports"] / "synth_stat.txt")
+    macro_area = macro_areas(lib_dir, {name for module in modules.values()
+                                       for name in module["macros"]})
+    failures = size_failures(totals(modules, top, macro_area), top)
+    unit = Path(work).name
+    figures = pnr_figures(work, top)
+    print_table(PNR_COLUMNS, [pnr_row(unit, figures)])
+    return failures + pnr_failures(unit, figures)
+
+
+def pnr_table(pnr_work, units):
+    """One row per unit whose layout has finished. Slack is in ps."""
+    rows, failures, waiting = [], [], []
+    for unit, _, top in (entry.partition(":") for entry in units):
+        work = Path(pnr_work) / unit
+        if not (run_dirs(work, top)["results"] / "6_final.odb").exists():
+            waiting.append(unit)
+            continue
+        figures = pnr_figures(work, top)
+        rows.append(pnr_row(unit, figures))
+        failures += pnr_failures(unit, figures)
+    if rows:
+        print_table(PNR_COLUMNS, rows)
+    if waiting:
+        print(f"not finished: {' '.join(waiting)}")
     return failures
 
 
@@ -352,8 +408,17 @@ def main():
     usage = ("usage: report.py synth WORK_HOME DESIGN_NAME LIB_DIR\n"
              "       report.py units WORK_HOME DESIGN_NAME LIB_DIR [INSTANCE[:reduced]...]\n"
              "       report.py size WORK_HOME DESIGN_NAME LIB_DIR\n"
-             "       report.py pnr WORK_HOME DESIGN_NAME LIB_DIR")
+             "       report.py pnr WORK_HOME DESIGN_NAME LIB_DIR\n"
+             "       report.py table PNR_WORK INSTANCE:DESIGN_NAME...")
     args = sys.argv[1:]
+    if len(args) >= 3 and args[0] == "table":
+        try:
+            failures = pnr_table(args[1], args[2:])
+        except (OSError, ValueError, ParseError) as error:
+            sys.exit(f"report.py: cannot read the layout results: {error}")
+        for failure in failures:
+            print(f"FAIL {failure}")
+        sys.exit(1 if failures else 0)
     if len(args) < 4 or args[0] not in ("synth", "units", "size", "pnr"):
         sys.exit(usage)
     mode, work, top, lib_dir = args[:4]

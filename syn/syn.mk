@@ -41,7 +41,8 @@ PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(filter $(unit),$(PNR_REDUC
 UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
             UNIT_PARAMS="$(PNR_PARAMS_$*)"
 
-.PHONY: synth synth-units pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: synth synth-units pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
+        $(addprefix pnr-cts-,$(PNR_UNITS)) pnr-table
 
 synth:
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 synth
@@ -67,6 +68,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(UNIT_ORFS) run TIMING_STAGE=6_final \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=6_final_timing
 	python3 syn/report.py pnr $(PNR_WORK)/$* $(PNR_MODULE_$*) $(ASAP7_NLDM)
+
+# One unit taken through clock tree synthesis only, to look at its hold repair
+$(addprefix pnr-cts-,$(PNR_UNITS)): pnr-cts-%:
+	$(UNIT_ORFS) cts
+
+# The layout figures of every unit that has finished
+pnr-table:
+	python3 syn/report.py table $(PNR_WORK) $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_MODULE_$(unit)))
 
 # Every unit in turn, one at a time, then one line per unit
 pnr:

@@ -7,9 +7,11 @@ if { [info exists ::env(TIMING_STAGE)] } {
 }
 load_design $stage.odb $stage.sdc
 
-# Routed results carry extracted parasitics, earlier stages have ideal wires
+# Routed results carry extracted parasitics and a built clock tree, earlier
+# stages have ideal wires and clocks
 set spef $::env(RESULTS_DIR)/$stage.spef
 if { [file exists $spef] } {
+  set_propagated_clock [all_clocks]
   read_spef $spef
 }
 
@@ -17,7 +19,9 @@ set report $::env(REPORTS_DIR)/${stage}_timing.rpt
 set out [open $report w]
 
 # SUMMARY
-# Slack is printed in ps, the library time unit.
+# Slack is printed in ps, the library time unit. Every line between the
+# summary markers is read by syn/report.py.
+puts $out "summary"
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check delay} {setup max hold min} {
@@ -26,11 +30,38 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# ROUTING
-# A signal net with two or more pins and no wire is unrouted.
+# LAYOUT
+# Standard cells leave out fillers, decaps and tap cells. Utilization is the
+# area of the standard cells and macros over the core area.
 if { [file exists $spef] } {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set cells 0
+  set macros 0
+  set used 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set type [$master getType]
+    if { $type in {CORE_SPACER CORE_WELLTAP} } {
+      continue
+    }
+    if { $type == "BLOCK" } {
+      incr macros
+    } else {
+      incr cells
+    }
+    set used [expr {$used + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  }
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+  puts $out "cells $cells"
+  puts $out "macros $macros"
+  puts $out [format "core_area_um2 %.1f" $core_area]
+  puts $out [format "utilization_pct %.1f" [expr {100.0 * $used / $core_area}]]
+
+  # A signal net with two or more pins and no wire is unrouted
   set unrouted 0
-  foreach net [[ord::get_db_block] getNets] {
+  foreach net [$block getNets] {
     if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
       continue
     }
@@ -41,6 +72,7 @@ if { [file exists $spef] } {
   }
   puts $out "unrouted_nets $unrouted"
 }
+puts $out "end summary"
 close $out
 
 # WORST PATHS
