@@ -367,8 +367,6 @@ with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
      - 16,327
      - ``make synth-units``
 
-No layout of the split has been run, so no layout figure is claimed, and
-the smallest units have not been tried through floorplan and power grid.
 The top level's own logic (the reset synchronizer and 62 cells in all) is
 not laid out. Paths between units are timed in a unit's layout only against
 the port budgets of the shared constraints, 30% of the period on each side,
@@ -376,6 +374,72 @@ so a path that crosses a unit combinationally gets 40% of the period there.
 The worst path between flops in ``make synth`` crosses the egress framer and
 the UL contexts that way. The gate-level run of the netlist from X in Icarus
 has not been run.
+
+Floorplan
+~~~~~~~~~
+
+Every unit is placed at 40% core utilization with a square core, except the
+two buffers, which are placed at 25% (``PNR_FLOOR_<instance>`` in
+``syn/syn.mk``) because their area is mostly macros and the halos around
+them. Macros are placed by the flow's macro placer with a 5 um halo
+(``MACRO_PLACE_HALO``). The platform starts the standard-cell rows 2 um from
+every macro, so a 5 um halo leaves 6 um of rows in each channel between two
+banks.
+
+Hold at clock tree synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first layout of the downlink buffer at ``LANES_P = 8`` (72
+``fakeram7_256x32`` macros) stopped in clock tree synthesis in the same way
+as the earlier 16-lane run. Hold repair reached its buffer limit after 5,545
+buffers with -469.4 ps left. Before repair 2,479 endpoints failed hold, the
+worst by -541.2 ps at BC, and 2,051 of the failing endpoints at BC were
+macro input pins.
+
+The cause was the floorplan, not the constraints. With a 2 um halo the macro
+placer packed the banks 4 um apart, and because the rows stop 2 um short of
+every macro, there was no row between two banks. The clock tree builds a
+separate tree for the macro clock pins, and detailed placement after clock
+tree synthesis had to move its leaf buffers out of the macro arrays, up to
+183 um. The clock then reached the inner macros over long unbuffered wires
+(1,185 ps slew), at up to 998 ps at BC, while the flops that drive the bank
+pins were clocked at about 390 ps. The path from those flops to the macro
+pins is a register and one gate (about 140 ps), against the macros' 50 ps
+hold time and 50 ps of clock uncertainty, so it passes when the two clocks
+are balanced but fails by the skew when they are not.
+
+We widened the macro halo from 2 um to 5 um and lowered the buffers' core
+utilization from 40% to 25% so that the wider channels fit. Leaf buffers then
+moved at most 7.1 um in detailed placement. Before repair the worst macro pin
+was at -84.3 ps at BC, and the remaining failures were mostly input paths.
+Laid out alone, a unit's clock port is the root of its own tree, and the
+capturing flops are clocked 490 to 640 ps after it at BC and 560 to 860 ps
+at WC, which is more than the 312.5 ps minimum input delay. Inside
+``mfh_top`` the neighbour that drives the port shares the clock tree, so
+these violations are pessimistic. We kept the minimum input delays as they
+are and let hold repair fix them. Repair at clock tree synthesis fixed all
+1,137 failing endpoints with 3,996 buffers (worst hold after repair +0.04
+ps), so the input paths of each unit carry hold buffers that the block would
+not need. Setup slack at WC was +224.8 ps before that repair.
+
+The timebase has no macros. Its clock tree has 185 to 217 ps of latency at
+BC, and repair fixed 549 hold endpoints on its input paths (worst -47.8 ps
+before repair) with 783 buffers.
+
+Results
+~~~~~~~
+
+``make pnr-<instance>`` prints one line for its unit, and ``make
+pnr-table`` prints the same line for every unit that has finished. Both take
+the figures from ``6_final_timing.rpt`` (written by ``syn/timing.tcl`` from
+the routed design with extracted parasitics and the propagated clock) and
+the router's DRC count, and fail on a missing report or section and on an
+unparsed summary line. Cells are the standard cells without fillers, decaps
+and tap cells. Utilization is the area of those cells and the macros over
+the core area. A unit passes with no router DRC violation, no unrouted net
+and no negative setup or hold slack at WC and BC.
+
+No unit has finished layout yet.
 
 Mutation testing
 ----------------

@@ -42,7 +42,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.55
-export MACRO_PLACE_HALO  = 2 2
+
+# The fakeram clock pin sits on the macro's edge, and the platform starts the
+# standard-cell rows 2 um from every macro. With a 2 um halo the banks were
+# packed 4 um apart with no row between them, so the clock leaf buffers and
+# hold buffers were legalized up to 180 um away and the clock reached some
+# macros 600 ps after the flops that drive them. A 5 um halo leaves 6 um of
+# rows in every channel between banks.
+export MACRO_PLACE_HALO  = 5 5
 
 # The synchronized reset is timed from clock tree synthesis on, after
 # placement has buffered it.

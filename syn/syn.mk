@@ -37,9 +37,14 @@ PNR_MODULE_u_ul_sched   := mfh_ul_sched
 PNR_MODULE_u_pacer      := mfh_pacer
 PNR_MODULE_u_egress     := mfh_egress
 
+# The buffers are mostly macros, so their core is sized for the macros and
+# their halos with room left for the channels between them.
+PNR_FLOOR_u_dl_ctb      := CORE_UTILIZATION=25
+PNR_FLOOR_u_ul_ctb      := CORE_UTILIZATION=25
+
 PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(filter $(unit),$(PNR_REDUCED)),:reduced))
 UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
-            UNIT_PARAMS="$(PNR_PARAMS_$*)"
+            UNIT_PARAMS="$(PNR_PARAMS_$*)" $(PNR_FLOOR_$*)
 
 .PHONY: synth synth-units pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
         $(addprefix pnr-cts-,$(PNR_UNITS)) pnr-table
