@@ -409,12 +409,12 @@ hold time and 50 ps of clock uncertainty, so it passes when the two clocks
 are balanced but fails by the skew when they are not.
 
 We widened the macro halo from 2 um to 5 um and lowered the buffers' core
-utilization from 40% to 25% so that the wider channels fit. Leaf buffers then
-moved at most 7.1 um in detailed placement. Before repair the worst macro pin
+utilization from 40% to 25% so that the wider channels fit. No cell then
+moved more than 7.1 um in detailed placement after clock tree synthesis. Before repair the worst macro pin
 was at -84.3 ps at BC, and the remaining failures were mostly input paths.
 Laid out alone, a unit's clock port is the root of its own tree, and the
-capturing flops are clocked 490 to 640 ps after it at BC and 560 to 860 ps
-at WC, which is more than the 312.5 ps minimum input delay. Inside
+capturing flops are clocked 468 to 607 ps after it at BC and 680 to 864 ps
+at WC (after repair, placement parasitics), which is more than the 312.5 ps minimum input delay. Inside
 ``mfh_top`` the neighbour that drives the port shares the clock tree, so
 these violations are pessimistic. We kept the minimum input delays as they
 are and let hold repair fix them. Repair at clock tree synthesis fixed all
