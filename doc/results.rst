@@ -439,7 +439,49 @@ and tap cells. Utilization is the area of those cells and the macros over
 the core area. A unit passes with no router DRC violation, no unrouted net
 and no negative setup or hold slack at WC and BC.
 
-No unit has finished layout yet.
+No unit has finished layout yet. The table gives where each run stands and
+the figures of its last completed stage, from the flow's own metrics with
+placement or global-route parasitics. They are not the release figures,
+which come from the routed design.
+
+.. list-table:: Layout runs at 64 PRBs
+   :header-rows: 1
+
+   * - instance
+     - make target
+     - commit
+     - last completed stage
+     - core (um2)
+     - setup / hold slack at that stage
+     - hold buffers (CTS, global route)
+   * - ``u_timebase``
+     - ``make pnr-u_timebase``
+     - 2c17b4c (report script 62483e8)
+     - global route, detailed route running
+     - 12,206.7
+     - +860.2 / +0.2 ps
+     - 783, 6
+   * - ``u_dl_ctb``
+     - ``make pnr-u_dl_ctb``
+     - 240c6c9
+     - global route, detailed route stopped
+     - 112,127.2
+     - +314.4 / +0.2 ps
+     - 3,996, 67
+   * - ``u_ul_ctb``
+     - ``make pnr-u_ul_ctb``
+     - 4117ebe
+     - started
+     -
+     -
+     -
+
+The slack at a stage is the worst over both corners. We stopped the detailed
+route of the downlink buffer after 35 minutes, at 9.0 GB and rising, because
+it and the timebase's route (11.1 GB) left 2 GB free on the shared machine.
+It resumes from global route with ``make pnr-u_dl_ctb``. The other units
+(``u_sect_table``, ``u_regs``, ``u_ingress``, ``u_ul_ctx``, ``u_playout``,
+``u_pacer``, ``u_ul_sched`` and ``u_egress``) have not been laid out.
 
 Mutation testing
 ----------------
