@@ -430,7 +430,8 @@ Results
 ~~~~~~~
 
 ``make pnr-<instance>`` prints one line for its unit, and ``make
-pnr-table`` prints the same line for every unit that has finished. Both take
+pnr-table`` prints the same line for every unit that has finished and fails
+while any unit has not. Both take
 the figures from ``6_final_timing.rpt`` (written by ``syn/timing.tcl`` from
 the routed design with extracted parasitics and the propagated clock) and
 the router's DRC count, and fail on a missing report or section and on an

@@ -400,7 +400,7 @@ def pnr_table(pnr_work, units):
     if rows:
         print_table(PNR_COLUMNS, rows)
     if waiting:
-        print(f"not finished: {' '.join(waiting)}")
+        failures.append(f"not laid out: {' '.join(waiting)}")
     return failures
 
 
