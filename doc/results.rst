@@ -409,18 +409,19 @@ hold time and 50 ps of clock uncertainty, so it passes when the two clocks
 are balanced but fails by the skew when they are not.
 
 We widened the macro halo from 2 um to 5 um and lowered the buffers' core
-utilization from 40% to 25% so that the wider channels fit. No cell then
-moved more than 7.1 um in detailed placement after clock tree synthesis. Before repair the worst macro pin
-was at -84.3 ps at BC, and the remaining failures were mostly input paths.
-Laid out alone, a unit's clock port is the root of its own tree, and the
-capturing flops are clocked 468 to 607 ps after it at BC and 680 to 864 ps
-at WC (after repair, placement parasitics), which is more than the 312.5 ps minimum input delay. Inside
-``mfh_top`` the neighbour that drives the port shares the clock tree, so
-these violations are pessimistic. We kept the minimum input delays as they
-are and let hold repair fix them. Repair at clock tree synthesis fixed all
-1,137 failing endpoints with 3,996 buffers (worst hold after repair +0.04
-ps), so the input paths of each unit carry hold buffers that the block would
-not need. Setup slack at WC was +224.8 ps before that repair.
+utilization from 40% to 25% so that the wider channels fit. No cell then moved
+more than 7.1 um in detailed placement after clock tree synthesis. Before
+repair the worst macro pin was at -84.3 ps at BC, and the remaining failures
+were mostly input paths. Laid out alone, a unit's clock port is the root of
+its own tree, and its flops are clocked 468 to 607 ps after it at BC and 680
+to 864 ps at WC (after repair, with placement parasitics), which is more than
+the 312.5 ps minimum input delay. Inside ``mfh_top`` the neighbour that drives
+the port shares the clock tree, so these violations are pessimistic. We kept
+the minimum input delays as they are and let hold repair fix them. Repair at
+clock tree synthesis fixed all 1,137 failing endpoints with 3,996 buffers
+(worst hold after repair +0.04 ps), so the input paths of each unit carry hold
+buffers that the block would not need. Setup slack after clock tree synthesis
+was +224.8 ps.
 
 The timebase has no macros. Its clock tree has 185 to 217 ps of latency at
 BC, and repair fixed 549 hold endpoints on its input paths (worst -47.8 ps
@@ -429,16 +430,15 @@ before repair) with 783 buffers.
 Results
 ~~~~~~~
 
-``make pnr-<instance>`` prints one line for its unit, and ``make
-pnr-table`` prints the same line for every unit that has finished and fails
-while any unit has not. Both take
-the figures from ``6_final_timing.rpt`` (written by ``syn/timing.tcl`` from
-the routed design with extracted parasitics and the propagated clock) and
-the router's DRC count, and fail on a missing report or section and on an
-unparsed summary line. Cells are the standard cells without fillers, decaps
-and tap cells. Utilization is the area of those cells and the macros over
-the core area. A unit passes with no router DRC violation, no unrouted net
-and no negative setup or hold slack at WC and BC.
+``make pnr-<instance>`` prints one line for its unit, and ``make pnr-table``
+prints the same line for every unit that has finished and fails while any unit
+has not. Both take the figures from ``6_final_timing.rpt`` (written by
+``syn/timing.tcl`` from the routed design with extracted parasitics and the
+propagated clock) and the router's DRC count, and fail on a missing report or
+section and on an unparsed summary line. Cells are the standard cells without
+fillers, decaps and tap cells. Utilization is the area of those cells and the
+macros over the core area. A unit passes with no router DRC violation, no
+unrouted net and no negative setup or hold slack at WC and BC.
 
 No unit has finished layout yet. The table gives where each run stands and
 the figures of its last completed stage, from the flow's own metrics with
