@@ -37,11 +37,17 @@ PNR_MODULE_u_ul_sched   := mfh_ul_sched
 PNR_MODULE_u_pacer      := mfh_pacer
 PNR_MODULE_u_egress     := mfh_egress
 
+# The buffers are mostly macros, so their core is sized for the macros and
+# their halos with room left for the channels between them.
+PNR_FLOOR_u_dl_ctb      := CORE_UTILIZATION=25
+PNR_FLOOR_u_ul_ctb      := CORE_UTILIZATION=25
+
 PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(unit)$(if $(filter $(unit),$(PNR_REDUCED)),:reduced))
 UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
-            UNIT_PARAMS="$(PNR_PARAMS_$*)"
+            UNIT_PARAMS="$(PNR_PARAMS_$*)" $(PNR_FLOOR_$*)
 
-.PHONY: synth synth-units synth-paths pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: synth synth-units synth-paths pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
+        $(addprefix pnr-cts-,$(PNR_UNITS)) pnr-table
 
 synth:
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 synth
@@ -67,6 +73,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(UNIT_ORFS) run TIMING_STAGE=6_final \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=6_final_timing
 	python3 syn/report.py pnr $(PNR_WORK)/$* $(PNR_MODULE_$*) $(ASAP7_NLDM)
+
+# One unit taken through clock tree synthesis only, to look at its hold repair
+$(addprefix pnr-cts-,$(PNR_UNITS)): pnr-cts-%:
+	$(UNIT_ORFS) cts
+
+# The layout figures of every unit that has finished
+pnr-table:
+	python3 syn/report.py table $(PNR_WORK) $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_MODULE_$(unit)))
 
 # Every unit in turn, one at a time, then one line per unit
 pnr:
