@@ -1020,11 +1020,12 @@ condition or when the name it assigns ends in a control word (``valid``,
 fault was linted at ``mfh_top`` before it was accepted.
 
 ``dv/mutants/run.py`` applies each fault to a copy of the repository in
-``build/mutants/<id>/`` and runs the unit's own test target there, with the
-testbench C++ built at ``-O0``, because the build is nearly all of a run
-and the tests simulate for seconds. A mutant is killed when a test that
-passes without it fails, or when the simulation stops on an assertion or the cycle
-watchdog. A build error, a wall-clock time-out or a missing line is never a
+``build/mutants/<id>/`` and runs the unit's own test target there. The copy
+starts from the bench build that ``make test`` left, and every copy shares
+one compiler cache, so only the model files that the fault changes are
+compiled again. A run is stopped at its first failing test. A mutant is
+killed when a test that passes without it fails, or when the simulation
+stops on an assertion or the cycle watchdog. A build error, a wall-clock time-out or a missing line is never a
 kill. The unmutated copy runs first, and a unit whose tests fail there has
 its mutants reported as not run. ``make mutants`` runs the units listed in
 ``MUTANT_UNITS`` and fails on any survivor that is not waived in

@@ -11,7 +11,7 @@ TB_TESTS   := $(TB_DIR)/tests.txt $(TB_DIR)/tests_ul.txt
 
 TEST_TARGETS += test-top
 
-# The model carries coverage points, so make coverage reruns the same binary
+# The model carries coverage points, and each test writes its own coverage file
 $(TB_BIN): $(shell cat $(RTL_F)) $(TB_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
             $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh $(TB_DIR)/tb.mk
 	+@$(call vl_build,$(TB_BUILD),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
