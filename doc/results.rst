@@ -579,9 +579,30 @@ clock tree synthesis fixed all 1,137 failing endpoints with 3,996 buffers
 buffers that the block would not need. Setup slack after clock tree synthesis
 was +224.8 ps.
 
-The timebase has no macros. Its clock tree has 185 to 217 ps of latency at
-BC, and repair fixed 549 hold endpoints on its input paths (worst -47.8 ps
-before repair) with 783 buffers.
+The timebase has no macros. Its clock tree has 185 to 217 ps of latency at BC,
+and repair fixed 549 hold endpoints on its input paths (worst -47.8 ps before
+repair) with 783 buffers.
+
+The uplink buffer (96 macros, 16 lanes) shows that the input paths are a
+second cause of their own, and the larger one there. Its core is 393 um
+across, and its flops are clocked 593 to 669 ps after the clock port at BC and
+869 to 964 ps at WC. Before repair 1,971 endpoints failed hold, the worst by
+-599.0 ps (``rst_ni`` into the slot ring). Repair at clock tree synthesis
+stopped with -400.7 ps left and 307 buffers in place, and the run went on to
+global route. With placement parasitics after that repair, 596 of the 615
+endpoints that still fail at BC and all 595 at WC are reached from input
+ports, some through 35 hold buffers in series. Macro pins are no longer among
+them.
+
+This is not fixed. A fix belongs in the constraints. The minimum input delay
+stands for the neighbour's clock latency plus its clock-to-output delay, but a
+unit laid out alone takes it from the ideal clock edge at its own port, while
+its own flops are clocked up to 964 ps later. Referring the input delays to
+the clock as it reaches the unit's flops (``set_input_delay -reference_pin``
+on a register clock pin, or a virtual clock with the unit's insertion delay)
+would leave the neighbour's clock-to-output delay as the minimum. That change
+needs its own reason and a check against the top level, and it has not been
+made or run.
 
 Results
 ~~~~~~~
@@ -628,10 +649,10 @@ which come from the routed design.
    * - ``u_ul_ctb``
      - ``make pnr-u_ul_ctb``
      - 4117ebe
-     - started
-     -
-     -
-     -
+     - clock tree synthesis, global route running
+     - 154,182.7
+     - +20.4 / -400.7 ps
+     - 307
 
 The slack at a stage is the worst over both corners. We stopped the detailed
 route of the downlink buffer after 35 minutes, at 9.0 GB and rising, because
