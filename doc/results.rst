@@ -552,7 +552,7 @@ buffers with -469.4 ps left. Before repair 2,479 endpoints failed hold, the
 worst by -541.2 ps at BC, and 2,051 of the failing endpoints at BC were
 macro input pins.
 
-The cause was the floorplan, not the constraints. With a 2 um halo the macro
+At the macro pins the cause was the floorplan. With a 2 um halo the macro
 placer packed the banks 4 um apart, and because the rows stop 2 um short of
 every macro, there was no row between two banks. The clock tree builds a
 separate tree for the macro clock pins, and detailed placement after clock
