@@ -1020,8 +1020,12 @@ the first five buffer bugs and failed on each.
 Mutation testing
 ----------------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, 5 per unit and
-15 each in control logic and datapath. ``dv/mutants/draw.py`` drew the lines
+``dv/mutants/mutants.tsv`` holds 36 deliberate one-line faults, 20 in control
+logic and 16 in datapath. These are deliberate test bugs, applied only to
+copies of the repository. The first draw took 30 rows, 5 per unit and 15 each
+in control logic and datapath, and a later draw added m31 to m42 for the UL
+contexts, the scheduler and the egress. Rows m11, m15, m16, m35, m37 and m42
+have left the table because their lines are gone from the RTL. ``dv/mutants/draw.py`` drew the lines
 once, with one seeded ``shuf`` over every candidate line of the units, and
 picked each fault from a fixed list of operators:
 
@@ -1068,16 +1072,15 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
        play-out checker's ``RefusedSlotReturned``, m22 by the
        ``OnePlayout`` assertion and m24 by ``ReadPlayingSlot``
    * - ingress
-     - m11 to m15
+     - m12 to m14
      - ``test-ingress``
-     - 5 killed
-     - m11 to m14 by failing tests (5 to 15 each), m15 by the
-       ``LanesInPacket`` assertion
+     - 3 killed
+     - failing tests (5 to 15 each)
    * - section table
-     - m16 to m20
+     - m17 to m20
      - ``test-ingress``
-     - 5 killed
-     - m16, m17, m18 and m20 by failing tests (2 to 15 each), m19 by the
+     - 4 killed
+     - m17, m18 and m20 by failing tests (2 to 15 each), m19 by the
        ``ReceivedWithinCount`` assertion
    * - corner-turn buffer
      - m01 to m05
@@ -1100,6 +1103,23 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
        (``CheckMulOverlap``, ``CheckDivOwner``,
        ``CheckDivIdleCount``), m30 by ``regs_reset_values`` and
        ``regs_read_write``. m29 survived and is proved equivalent, see below.
+   * - UL contexts and intake
+     - m32, m33, m36, m39
+     - ``test-ul-ctx``
+     - 3 killed, 1 equivalent
+     - m32, m36 and m39 by failing tests, m33 proved equivalent by
+       ``dv/mutants/equivalent/m33.eqy``
+   * - UL scheduler
+     - m34, m38, m40
+     - ``test-ul-sched``
+     - 3 killed
+     - failing tests, m38 by ``same_symbol_tie``
+   * - egress
+     - m31, m41
+     - ``test-egress``
+     - 1 killed, 1 waived
+     - m31 by a failing test. m41 is waived as unreachable, with its reason
+       in ``dv/mutants/waivers.tsv``
 
 Mutant m29 sets the default of the multiplier operand ``mul_a`` in
 ``mfh_cfg_check`` to all ones. The operand register takes ``mul_a`` only when
@@ -1108,10 +1128,7 @@ assigns ``mul_a``, so the default never reaches a register.
 ``dv/mutants/equivalent/m29.eqy`` proves this with eqy (sby strategy, depth 2,
 on partitions cut at the matched registers, with ``mul_a`` and ``mul_start``
 left unmatched). ``run.py`` runs the proof for a survivor that has one and
-reports it as equivalent only when eqy passes. No mutant is waived.
+reports it as equivalent only when eqy passes.
 
-Each run builds the testbench once for the unmutated copy and once per
-mutant, and the build is nearly all of its time. With two runs at once the
-rows took 2 minutes for the play-out, 3.5 minutes for the ingress and section
-table, 9 minutes for the corner-turn buffer and 11.5 minutes for the timebase
-and registers, plus 3.5 minutes for the m29 proof.
+On two cores, in the run of ``.ci/run`` recorded in the README, ``make
+mutants`` took 2,421 s for the 36 rows, including the two eqy proofs.

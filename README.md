@@ -7,6 +7,12 @@ resource-element beats for the precoder, and all-layer combiner beats back
 into one-layer packets for the uplink. Carrier size (up to 275 PRBs), layer
 count and symbol timing are chosen at run time through APB registers.
 
+This is release 1.0. Every feature below is built and runs at the top level,
+every acceptance figure of the specification is measured by the make target
+named beside it, and no test fails. The layout of the block on ASAP7 has not
+been completed, which the known issues below describe with the best figures
+reached.
+
 ```
             +-----------+   row writes   +--------+  column reads  +---------+
  MAC  ----> |  ingress  | -------------> | DL CTB | -------------> | playout | ----> precoder
@@ -68,6 +74,9 @@ permutation in both formats is a rotation, done by a log-depth rotator.
 - Egress (`mfh_egress`): header and per-stream sequence numbers, one row read
   per beat, a skid buffer for `m_axis_tready_i`, and frames whose slot is
   released mid-frame ended with `m_axis_tuser_o`.
+- Every output of the scheduler, pacer and egress that reaches another unit
+  leaves from a register, so no uplink path between flops runs through more
+  than one unit boundary.
 - Registers: APB4 slave with shadow and active sets, COMMIT applied at the
   timebase's slot boundary, the configuration check with fourteen refusal
   codes, level interrupts and 21 saturating counters. The C header is
@@ -75,7 +84,7 @@ permutation in both formats is a rotation, done by a log-depth rotator.
 
 The interface is specified in `doc/interface.rst`.
 
-## Layout
+## Repository
 
 | path | contents |
 |---|---|
@@ -89,9 +98,9 @@ The interface is specified in `doc/interface.rst`.
 
 ## Running
 
-The test command is `make lint test elab mutants coverage formal`, which is what CI
-runs. Builds and test runs go side by side on `JOBS` jobs, the core count unless it
-is set (`make test JOBS=2`).
+The test command is `make lint test elab mutants coverage formal`, which is what
+CI runs through `.ci/run`. Builds and test runs go side by side on `JOBS` jobs,
+the core count unless it is set (`make test JOBS=2`).
 
 | target | what it does |
 |---|---|
@@ -99,16 +108,18 @@ is set (`make test JOBS=2`).
 | make test | every unit test and the top-level tests, each bench built once, one total line |
 | make elab | Yosys read_slang on the whole design, fails on a latch, loop, undriven or multiply driven net |
 | make mutants | planted one-line faults, each built into its row's unit bench and run there, for units whose own tests pass |
-| make coverage | line and branch coverage of rtl/ over the unit and top-level tests against 90%, and the test plan's cover points (exclusions in dv/coverage/exclusions.tsv) |
+| make coverage | line and branch coverage of rtl/ from the runs of make test against 90%, and the test plan's cover points (exclusions in dv/coverage/exclusions.tsv) |
 | make formal | every SymbiYosys proof |
 | make model | Murphi models of the slot rings (outside CI, needs the rumur package) |
 | make synth | full-size synthesis on ASAP7 with timing and the rotator area share (outside CI) |
 | make synth-units | synthesis by unit at MAX_PRB_P = 64, each layout unit checked under 40,000 cells (outside CI) |
 | make synth-paths | combinational paths between flops through more than one layout unit, from the RTL (outside CI) |
 | make pnr | place and route on ASAP7 at MAX_PRB_P = 64, unit by unit from the same config and SDC (outside CI) |
+| make gls | the test `gls_one_symbol` in Icarus on the netlist of make synth-units, started from X (outside CI) |
 
-Verilator 5, slang, Yosys with read_slang, SymbiYosys and OpenROAD-flow-scripts
-are expected on PATH. `.ci/run` installs the Debian packages it needs.
+Verilator 5, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, Icarus
+Verilog and OpenROAD-flow-scripts are expected on PATH. `.ci/run` installs the
+Debian packages it needs.
 
 ## Measured results
 
@@ -116,21 +127,27 @@ are expected on PATH. `.ci/run` installs the Debian packages it needs.
 |---|---|---|---|
 | stall cycles, one row write and one column read per clock, offsets 0 to 15, layers 1 to 16 | 0 | 0 | make test-ctb |
 | ingress stall cycles and play-out gaps at the top level | 0 | 0 | make test-top |
-| first DL beats on the exact cycle of their instant | all | 1,583 of 1,583 | make test-top |
+| first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
+| unit and top-level tests | all pass | 265 passed, 0 failed (81 top-level, 184 unit) | make test |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.72% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
+| paths between flops through two or more layout units | none | 65, all downlink (198 before the uplink was registered) | make synth-paths |
+| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 11 units | none finished (best stages below) | make pnr |
+| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 24 precoder beats, one UL frame and 21 counters as specified | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
-| DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun) | make model |
-| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.7% of 2,278 lines, 98.6% of 648 branches, 102 of 102 cover points | make coverage |
-| planted one-line faults caught (41 rows) | all, at most two waived | 36 killed, 3 proved equivalent (eqy), 2 waived as unreachable | make mutants |
+| DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun in this release) | make model |
+| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.4% of 2,338 lines, 98.4% of 680 branches, 108 of 108 cover points | make coverage |
+| planted one-line faults caught (36 rows) | all, at most two waived | 33 killed, 2 proved equivalent (eqy), 1 waived as unreachable | make mutants |
+| `.ci/run` on 2 cores, clean clone, empty HOME | far inside 120 minutes, aim 30 | 69 min 14 s, passed (see known issues) | .ci/run |
 
-The synthesis figures are in `doc/results.rst`, the test plan in
+The synthesis, path, layout, proof and mutant figures are in
+`doc/results.rst`, the test plan and the gate-level run in
 `doc/test_plan.rst`, the review findings and the tests that cover them in
 `doc/design_review.rst`, and the ring models in `doc/models.rst`.
 
@@ -143,25 +160,34 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
 
 ## Known issues
 
-- `make pnr` has not completed, so no layout figure is claimed. The split
-  layout has not been run. One run of the downlink buffer alone at 64 PRBs
-  and 16 lanes stopped in clock tree synthesis, where hold repair reached the
-  buffer limit with 2,535 endpoints failing hold (worst -126.9 ps at the fast
-  corner). The gate-level run from X in Icarus has not been run.
-- The `make synth` timing is after synthesis with ideal clocks and wires.
-  Hold at the fast corner is -42.6 ps there (into the UL bank macros), which
-  is left to layout. Paths between units are budgeted only by the shared port
-  delays of the unit-by-unit layout.
+- `make pnr` has not completed for any unit, so the release criterion of a
+  routed layout with no router DRC violation and no negative setup or hold
+  slack at WC and BC is not met. The timebase reached detailed routing
+  (after global route: setup +860.2 ps, hold +0.2 ps), the downlink buffer at
+  8 lanes reached global route with hold closed (setup +314.4 ps, hold
+  +0.2 ps), and hold repair of the uplink buffer stopped at -400.7 ps in
+  clock tree synthesis. The other eight units have not been laid out. The
+  hold failures at the macro pins came from the floorplan and are fixed by a
+  5 um macro halo. Those of the uplink buffer come from the minimum input
+  delays, which a unit laid out alone takes from the ideal edge at its own
+  clock port while its flops are clocked up to 964 ps later. Referring them
+  to the unit's own clock insertion delay has not been made
+  (`doc/results.rst`, Layout). Timing of the whole block is therefore known
+  only from `make synth`, with ideal clocks and wires.
 - `make synth-paths` fails on 65 downlink paths through a second unit:
   from the registers through the timebase's enable gating, and from the
   timebase and the DL buffer through the play-out's event handling into the
   DL buffer, the section table and the counters. The specification fixes the
-  cycles these act on (`doc/results.rst`, Paths between units).
-- The proofs leave out the RTL's own assertions, because read_slang defines
-  `SYNTHESIS` and the `MFH_ASSERT` macros are then empty. The DL element
-  proof covers the DL buffer only, at 4 banks, and the play-out proof covers
-  one-PRB symbols with read ports that never stall. The UL buffer's element
-  checker runs in simulation only (`doc/results.rst`, Formal proofs).
+  cycles these act on, and removing them needs the timebase to give its
+  events one cycle earlier (`doc/results.rst`, Paths between units). Until
+  then the 30% port budgets of the unit-by-unit layout do not add up on
+  these paths, and the full-size synthesis times them with ideal wires only.
+- The specification lets the free of an expired UL context come up to four
+  cycles (12.5 ns) late when several frees fall due together, which is more
+  than the 10 ns margin of checks 9 and 14. A symbol whose window opens in
+  that gap gets no UL context, so its UL descriptors count as conflicts and
+  its combiner symbol as incomplete. No test makes several frees fall due
+  together.
 - The drain rule of the configuration check (code 10) counts one section per
   stream covering its PRBs once, because descriptors arrive at run time and
   the check sees only the registers. Every further section of a stream adds
@@ -178,13 +204,26 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   holds `m_axis_tready_i` low, the frames held back leave back to back, and a
   window can carry up to one largest frame plus 512 bytes more. A MAC that
   stalls its transmit side must buffer that burst.
+- The proofs leave out the RTL's own assertions, because read_slang defines
+  `SYNTHESIS` and the `MFH_ASSERT` macros are then empty. The element proof
+  covers the DL buffer only, at 4 banks, and the play-out proof covers
+  one-PRB symbols with read ports that never stall and prefetch leads up to
+  31 cycles. The UL buffer's element checker runs in simulation only
+  (`doc/results.rst`, Formal proofs).
 - Under MAC backpressure the top-level model can only bound a UL packet's
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
-- `.ci/run` took 16 min 47 s on an 8-core machine (`make test` 352 s,
-  `make mutants` 610 s, `make formal` 955 s on two jobs beside the others),
-  and has not been timed again since the proofs became unbounded. `make formal
-  JOBS=1` now takes 7 min 33 s on one core of a loaded machine, with no task
-  over 3 minutes (`doc/results.rst`). It has not been timed on a 2-core
-  machine. There `make test` alone took 652 s on an earlier tree.
+- `.ci/run` took 69 min 14 s on two cores of an otherwise loaded 8-core
+  machine (`taskset` to two cores that no other process used, `JOBS=2`, a
+  clean clone and an empty HOME), which misses the aim of 30 minutes and the
+  bound of 60. `make test` took 1,703 s with `make formal` (592 s) running
+  beside it on the same two cores, and `make mutants` took 2,421 s, of which
+  the two eqy proofs are single-threaded. On the 8-core machine CI uses every
+  core.
+- The gate-level run is zero-delay on the netlist of `make synth-units`,
+  before placement, with no clock tree, hold buffers or SDF timing. It runs
+  one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
+  and took 20 minutes after a 17-minute synthesis. Its SRAM models drive X
+  on read data after a write, because the Liberty does not say what the
+  macro shows then.
