@@ -5,13 +5,26 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
 # The neighbours launch and capture on flops clocked by clk. The minimum input
-# delay is their clock latency plus clock-to-output delay, and the receiving
-# flop's hold time is covered by our own clock-to-output delay.
+# delay is their clock-to-output delay, and the receiving flop's hold time is
+# covered by our own clock-to-output delay.
+#
+# Inside mfh_top every unit hangs on one clock tree, balanced by clock tree
+# synthesis, so a neighbour's flop is clocked when ours are, within the tree's
+# skew. A unit laid out alone is the root of a tree of its own, whose flops are
+# clocked several hundred ps after its clk_i port. Port delays taken from the
+# ideal edge at clk_i would then let an input change that long before our flops
+# see the edge (hold repair on every input path, -400 ps left on the UL buffer)
+# and give an output that much less of the period. The port delays are
+# therefore referred to the clock as it reaches one of the unit's own flops
+# (-reference_pin). With ideal clocks, before clock tree synthesis, that is the
+# edge at clk_i as before. Skew between that flop and the others of the unit is
+# timed as it is, and clock uncertainty stays on every path.
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -clock clk -max [expr {0.3 * $clk_period}] $inputs
-set_input_delay -clock clk -min [expr {0.1 * $clk_period}] $inputs
-set_output_delay -clock clk -max [expr {0.3 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+set port_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
+set_input_delay -clock clk -max [expr {0.3 * $clk_period}] -reference_pin $port_ref $inputs
+set_input_delay -clock clk -min [expr {0.1 * $clk_period}] -reference_pin $port_ref $inputs
+set_output_delay -clock clk -max [expr {0.3 * $clk_period}] -reference_pin $port_ref [all_outputs]
+set_output_delay -clock clk -min 0 -reference_pin $port_ref [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
