@@ -594,15 +594,22 @@ endpoints that still fail at BC and all 595 at WC are reached from input
 ports, some through 35 hold buffers in series. Macro pins are no longer among
 them.
 
-This is not fixed. A fix belongs in the constraints. The minimum input delay
-stands for the neighbour's clock latency plus its clock-to-output delay, but a
-unit laid out alone takes it from the ideal clock edge at its own port, while
-its own flops are clocked up to 964 ps later. Referring the input delays to
-the clock as it reaches the unit's flops (``set_input_delay -reference_pin``
-on a register clock pin, or a virtual clock with the unit's insertion delay)
-would leave the neighbour's clock-to-output delay as the minimum. That change
-needs its own reason and a check against the top level, and it has not been
-made or run.
+We fixed it in the constraints. The minimum input delay stands for the
+neighbour's clock-to-output delay after its own clock edge. Inside
+``mfh_top`` that edge reaches the neighbour's flops when it reaches ours,
+within the skew of one balanced tree, but a unit laid out alone took it from
+the ideal edge at its own port, up to 964 ps before its flops. Every port
+delay in ``syn/constraints.sdc`` is now referred to the clock as it reaches
+one of the unit's own flops (``-reference_pin`` on the clock pin of the first
+register). Before clock tree synthesis the clocks are ideal and nothing
+changes. After it, an input path is timed from that flop's clock arrival and
+the skew to the capturing flop is timed as it is, with the clock uncertainty
+still on every path. Read on the uplink buffer's placement after clock tree
+synthesis of the run above, the worst hold at BC went from -269.6 ps (total
+-96,305 ps) to -26.0 ps (total -105.6 ps), and the one path left runs from a
+write data register to a macro whose leaf buffer is late. The check against
+the whole block's clock tree has not been made, because the block is not
+laid out whole.
 
 Results
 ~~~~~~~
@@ -617,10 +624,39 @@ fillers, decaps and tap cells. Utilization is the area of those cells and the
 macros over the core area. A unit passes with no router DRC violation, no
 unrouted net and no negative setup or hold slack at WC and BC.
 
-No unit has finished layout yet. The table gives where each run stands and
-the figures of its last completed stage, from the flow's own metrics with
-placement or global-route parasitics. They are not the release figures,
-which come from the routed design.
+The units below have finished, at the commit given, with the port delays
+referred to the unit's own clock (``make pnr-<instance>``, figures as
+``make pnr-table`` prints them).
+
+.. list-table:: Finished layouts at 64 PRBs
+   :header-rows: 1
+
+   * - instance
+     - commit
+     - cells
+     - macros
+     - core (um2)
+     - util (%)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - unrouted
+   * - ``u_pacer``
+     - b07585b
+     - 876
+     - 0
+     - 240.2
+     - 42.3
+     - +880.0 / +1,572.9
+     - +84.1 / +12.8
+     - 0
+     - 0
+
+The table below gives where the earlier runs stood and the figures of their
+last completed stage, from the flow's own metrics with placement or
+global-route parasitics. They are not release figures, which come from the
+routed design, and they were taken with the port delays still referred to the
+clock port.
 
 .. list-table:: Layout runs at 64 PRBs
    :header-rows: 1
