@@ -51,10 +51,10 @@ export PLACE_DENSITY    ?= 0.55
 # rows in every channel between banks.
 export MACRO_PLACE_HALO  = 5 5
 
-# Hold is repaired to 20 ps at clock tree synthesis and global route, because
-# the routed parasitics move a repaired path by a few ps (the play-out ended
-# routing at -4.4 ps with the repair aimed at 0).
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to a 5 ps margin at clock tree synthesis and global route,
+# because the routed parasitics move a repaired path by a few ps (the play-out
+# ended routing at -4.4 ps with the repair aimed at 0).
+export HOLD_SLACK_MARGIN = 5
 
 # The synchronized reset is timed from clock tree synthesis on, after
 # placement has buffered it.

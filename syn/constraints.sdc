@@ -1,7 +1,13 @@
 # CLOCK
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+# Setup carries the period jitter of the clock source. Hold compares the launch
+# and capture of one edge, where that jitter cancels, so its figure covers only
+# skew that the extracted clock tree does not show. A 50 ps hold figure is more
+# than the clock-to-output delay of an ASAP7 flop at the fast corner, and would
+# put hold buffers between every pair of back-to-back flops.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT DELAYS
 # The neighbours launch and capture on flops clocked by clk. The minimum input
