@@ -652,6 +652,20 @@ referred to the unit's own clock (``make pnr-<instance>``, figures as
      - 0
      - 0
 
+Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
+well as setup. The play-out was routed with no DRC violation and no unrouted
+net, with setup +489.0 / +882.3 ps at WC / BC and hold +53.7 / -4.4 ps, the
+failing path a flop-to-flop path inside the unit that the repair had left at
+a few ps. Clock tree synthesis of the ingress stopped at the repair's buffer
+limit (2,655 hold buffers, 7.9% of the area) with -23.8 ps left, after 3,330
+endpoints had failed hold, the worst by -39.1 ps. These were nearly all
+back-to-back flops, whose clock-to-output delay at BC (about 47 ps) is less
+than the 50 ps uncertainty and the flop's hold time together. Hold now has
+its own uncertainty of 20 ps, because the period jitter that the setup figure
+carries cancels between launch and capture on one edge, and the repair aims
+at a 5 ps margin (``HOLD_SLACK_MARGIN``) so that routing does not undo it.
+Units laid out before 8c5de50 were checked against the larger hold figure.
+
 The table below gives where the earlier runs stood and the figures of their
 last completed stage, from the flow's own metrics with placement or
 global-route parasitics. They are not release figures, which come from the
