@@ -18,8 +18,8 @@ module mfh_timebase
     output mfh_sym_ev_t                  ev_dl_open_o,
     output logic        [    TIME_W-1:0] ev_dl_open_start_o,
     output mfh_sym_ev_t                  ev_dl_close_o,
-    output mfh_sym_ev_t                  ev_prefetch_o,
-    output mfh_sym_ev_t                  ev_playout_o,
+    output mfh_sym_ev_t                  ev_prefetch_next_o,   // seen two cycles ahead
+    output mfh_sym_ev_t                  ev_playout_next_o,    // seen two cycles ahead
     output mfh_sym_ev_t                  ev_sym_start_o,
     output logic                         ev_abandon_o,
     output logic                         step_o,
@@ -50,6 +50,7 @@ module mfh_timebase
   localparam int unsigned AHEAD_1 = NOW - 1;
   localparam int unsigned AHEAD_2 = NOW - 2;
   localparam int unsigned AHEAD_3 = NOW - 3;
+  localparam int unsigned AHEAD_4 = NOW - 4;
 
   // BLOCK TIME
   logic [STAGES-1:0][TIME_W-1:0] time_q;
@@ -73,8 +74,12 @@ module mfh_timebase
   // Decisions made in cycle y produce events seen in y + 1 for instants in
   // y + 2. A step in y + 2 is handled in y, so the abandon is seen in the
   // cycle before the step cycle and T_a is the step cycle's block time.
-  // A cleared ENABLE is abandoned in the cycle it is seen, and the events
-  // already announced for the next cycle are withdrawn.
+  // The prefetch and play-out trackers run one cycle earlier still, so that
+  // the play-out can register what it does on their instants. Their hold is
+  // the hold of the next cycle as far as it is known.
+  // A cleared ENABLE is abandoned in the cycle it is seen. The events leave
+  // here ungated and mfh_top withdraws those of that cycle, so that no path
+  // runs from the registers through this unit.
   logic running_q;
   logic ev_abandon_q;
   logic enable_seen;
@@ -82,12 +87,14 @@ module mfh_timebase
   logic step_restart;
   logic flush;
   logic hold;
+  logic hold_next;
 
   assign enable_seen  = enable_i & ~running_q;
   assign stop         = running_q & ~enable_i;
   assign step_restart = running_q & enable_i & step_q[AHEAD_2];
   assign flush        = stop | step_restart;
   assign hold         = ~running_q | ~enable_i | step_q[AHEAD_2] | step_q[AHEAD_1];
+  assign hold_next    = ~running_q | ~enable_i | step_q[AHEAD_3] | step_q[AHEAD_2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,7 +111,7 @@ module mfh_timebase
   end
 
   assign running_o    = running_q;
-  assign ev_abandon_o = ev_abandon_q | stop;
+  assign ev_abandon_o = ev_abandon_q;
 
   // GENERATOR
   logic                                    gen_start;
@@ -189,16 +196,18 @@ module mfh_timebase
   logic [TRACKERS-1:0][PTR_W:0] count;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_track
+    localparam bit EARLY = (t == PREFETCH) || (t == PLAYOUT);
+
     mfh_tb_track #(
         .DEPTH(DEPTH)
     ) u_track (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (flush),
-        .hold_i      (hold),
+        .hold_i      (EARLY ? hold_next : hold),
         .wr_ptr_i    (wr_ptr_q),
         .instant_i   (ring_instant_q[t]),
-        .time_ahead_i(time_q[AHEAD_3]),
+        .time_ahead_i(EARLY ? time_q[AHEAD_4] : time_q[AHEAD_3]),
         .fire_o      (fire[t]),
         .rd_ptr_o    (rd_ptr[t]),
         .count_o     (count[t])
@@ -206,7 +215,8 @@ module mfh_timebase
   end
 
   // The write in flight counts as used, because the generator checks for
-  // room several cycles before it writes.
+  // room several cycles before it writes. The early trackers never hold more
+  // than the start tracker, so the ring fills as before.
   always_comb begin
     ring_full = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
@@ -234,14 +244,11 @@ module mfh_timebase
     end
   end
 
-  mfh_sym_ev_t [TRACKERS-1:0] ev_out;
-  logic        [TRACKERS-1:0] ev_out_valid;
+  logic [TRACKERS-1:0] ev_valid;
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      ev_out[t]       = ev_q[t];
-      ev_out[t].valid = ev_q[t].valid & ~stop;
-      ev_out_valid[t] = ev_out[t].valid;
+      ev_valid[t] = ev_q[t].valid;
     end
   end
 
@@ -256,11 +263,11 @@ module mfh_timebase
 
   assign ev_dl_open_start_o = open_start_q;
 
-  assign ev_dl_open_o = ev_out[OPEN];
-  assign ev_dl_close_o = ev_out[CLOSE];
-  assign ev_prefetch_o = ev_out[PREFETCH];
-  assign ev_playout_o = ev_out[PLAYOUT];
-  assign ev_sym_start_o = ev_out[START];
+  assign ev_dl_open_o       = ev_q[OPEN];
+  assign ev_dl_close_o      = ev_q[CLOSE];
+  assign ev_prefetch_next_o = ev_q[PREFETCH];
+  assign ev_playout_next_o  = ev_q[PLAYOUT];
+  assign ev_sym_start_o     = ev_q[START];
 
   // ALIGNMENT HOLD
   // The next window stays unknown for exactly ALIGN_HOLD cycles from the
@@ -310,14 +317,20 @@ module mfh_timebase
   assign next_open_valid_o  = next_open_valid_q;
 
   // ASSERTIONS
-  // An event fires in the cycle before its instant is first reached
+  // An event fires in the cycle before its instant is first reached, and an
+  // early one a cycle before that
   logic [TRACKERS-1:0] fired_late;
   logic [TRACKERS-1:0] fired_early;
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      fired_late[t]  = fire[t] && time_q[AHEAD_1] >= ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
-      fired_early[t] = fire[t] && time_q[AHEAD_2] < ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+      if (t == PREFETCH || t == PLAYOUT) begin
+        fired_late[t]  = fire[t] && time_q[AHEAD_2] >= ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+        fired_early[t] = fire[t] && time_q[AHEAD_3] < ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+      end else begin
+        fired_late[t]  = fire[t] && time_q[AHEAD_1] >= ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+        fired_early[t] = fire[t] && time_q[AHEAD_2] < ring_instant_q[t][rd_ptr[t][PTR_W-1:0]];
+      end
     end
   end
 
@@ -325,8 +338,10 @@ module mfh_timebase
   `MFH_ASSERT(EventNotLate, fired_late == '0, clk_i, rst_ni)
 
   `MFH_ASSERT(AbandonBeforeStep, !ev_abandon_q || step_q[AHEAD_1], clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(EventWithAbandon, ev_abandon_o && ev_out_valid != '0, clk_i, rst_ni)
-  `MFH_ASSERT_NEVER(EventStopped, !running_q && ev_out_valid != '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(EventWithAbandon, ev_abandon_q && ev_valid != '0, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(EventStopped, !running_q && ev_valid != '0, clk_i, rst_ni)
+  `MFH_ASSERT(EarlyWithinStart, count[PREFETCH] <= count[START] && count[PLAYOUT] <= count[START],
+              clk_i, rst_ni)
   // The next window to open moves only in the cycle after an open event
   logic             open_seen_q;
   logic [SYM_W-1:0] next_open_prev_q;
@@ -338,7 +353,7 @@ module mfh_timebase
       next_open_prev_q       <= '0;
       next_open_prev_valid_q <= 1'b0;
     end else begin
-      open_seen_q            <= ev_out_valid[OPEN];
+      open_seen_q            <= ev_valid[OPEN] & ~stop;
       next_open_prev_q       <= next_open_symbol_q;
       next_open_prev_valid_q <= next_open_valid_q;
     end
@@ -355,6 +370,6 @@ module mfh_timebase
   `MFH_ASSERT(AlignedWithinHold,
               !(running_q && enable_i && align_left_q == HOLD_W'(1)) || count[OPEN] != '0, clk_i,
               rst_ni)
-  `MFH_ASSERT_NEVER(OpenDuringHold, align_left_q != '0 && ev_out_valid[OPEN], clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(OpenDuringHold, align_left_q != '0 && ev_valid[OPEN] && !stop, clk_i, rst_ni)
 
 endmodule

@@ -109,13 +109,13 @@ module mfh_top
   );
 
   // TIMEBASE
-  mfh_sym_ev_t              ev_dl_open;
+  mfh_sym_ev_t              tb_dl_open;
   logic        [TIME_W-1:0] ev_dl_open_start;
-  mfh_sym_ev_t              ev_dl_close;
-  mfh_sym_ev_t              ev_prefetch;
-  mfh_sym_ev_t              ev_playout;
+  mfh_sym_ev_t              tb_dl_close;
+  mfh_sym_ev_t              ev_prefetch_next;
+  mfh_sym_ev_t              ev_playout_next;
   mfh_sym_ev_t              ev_sym_start;
-  logic                     ev_abandon;
+  logic                     tb_abandon;
   logic                     tb_step;
   logic        [       2:0] tb_abandoned;
   logic        [ SYM_W-1:0] next_open_symbol;
@@ -137,18 +137,38 @@ module mfh_top
       .running_o          (tb_running),
       .block_time_o       (block_time),
       .block_time_ahead_o (block_time_ahead),
-      .ev_dl_open_o       (ev_dl_open),
+      .ev_dl_open_o       (tb_dl_open),
       .ev_dl_open_start_o (ev_dl_open_start),
-      .ev_dl_close_o      (ev_dl_close),
-      .ev_prefetch_o      (ev_prefetch),
-      .ev_playout_o       (ev_playout),
+      .ev_dl_close_o      (tb_dl_close),
+      .ev_prefetch_next_o (ev_prefetch_next),
+      .ev_playout_next_o  (ev_playout_next),
       .ev_sym_start_o     (ev_sym_start),
-      .ev_abandon_o       (ev_abandon),
+      .ev_abandon_o       (tb_abandon),
       .step_o             (tb_step),
       .abandoned_o        (tb_abandoned),
       .next_open_symbol_o (next_open_symbol),
       .next_open_valid_o  (next_open_valid)
   );
+
+  // SCHEDULE STOP
+  // A cleared ENABLE abandons the schedule in the cycle the timebase first
+  // sees it, and the window events of that cycle are withdrawn. This is done
+  // here from the timebase's and the registers' flops so that no path runs
+  // through the timebase. The play-out ignores early events itself.
+  logic        schedule_stop;
+  logic        ev_abandon;
+  mfh_sym_ev_t ev_dl_open;
+  mfh_sym_ev_t ev_dl_close;
+
+  assign schedule_stop = tb_running & ~enable;
+  assign ev_abandon    = tb_abandon | schedule_stop;
+
+  always_comb begin
+    ev_dl_open        = tb_dl_open;
+    ev_dl_open.valid  = tb_dl_open.valid & ~schedule_stop;
+    ev_dl_close       = tb_dl_close;
+    ev_dl_close.valid = tb_dl_close.valid & ~schedule_stop;
+  end
 
   // DOWNLINK CORNER-TURN BUFFER
   logic                                      dl_alloc_ok;
@@ -235,6 +255,7 @@ module mfh_top
   mfh_st_rsp_t                dl_st_rsp;
   mfh_st_rsp_t                ul_st_rsp;
   logic                       play_start;
+  logic                       playout_play_start;
   logic        [         1:0] play_start_slot;
   logic        [         6:0] dl_missing;
 
@@ -288,40 +309,48 @@ module mfh_top
   );
 
   // PLAY-OUT
+  logic [2:0] playout_refused;
   logic [2:0] playout_abandoned;
   logic       playout_played;
 
   mfh_playout u_playout (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .ev_prefetch_i    (ev_prefetch),
-      .ev_playout_i     (ev_playout),
-      .ev_abandon_i     (ev_abandon),
-      .slot_state_i     (dl_slot_state),
-      .slot_symbol_i    (dl_slot_symbol),
-      .advance_o        (dl_advance),
-      .advance_slot_o   (dl_advance_slot),
-      .release_o        (dl_release),
-      .release_slot_o   (dl_release_slot),
-      .play_start_o     (play_start),
-      .play_start_slot_o(play_start_slot),
-      .rd_valid_o       (dl_rd_valid),
-      .rd_ready_i       (dl_rd_ready),
-      .rd_slot_o        (dl_rd_slot),
-      .rd_k_o           (dl_rd_k),
-      .rd_data_i        (dl_rd_data),
-      .rd_data_valid_i  (dl_rd_data_valid),
-      .rd_data_ready_o  (dl_rd_data_ready),
-      .rd_discard_i     (dl_rd_discard),
-      .pre_data_o       (pre_data_o),
-      .pre_valid_o      (pre_valid_o),
-      .pre_first_o      (pre_first_o),
-      .pre_last_o       (pre_last_o),
-      .pre_abort_o      (pre_abort_o),
-      .pre_symbol_o     (pre_symbol_o),
-      .abandoned_o      (playout_abandoned),
-      .played_o         (playout_played)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .ev_prefetch_next_i(ev_prefetch_next),
+      .ev_playout_next_i (ev_playout_next),
+      .ev_abandon_i      (ev_abandon),
+      .slot_state_i      (dl_slot_state),
+      .slot_symbol_i     (dl_slot_symbol),
+      .advance_o         (dl_advance),
+      .advance_slot_o    (dl_advance_slot),
+      .release_o         (dl_release),
+      .release_slot_o    (dl_release_slot),
+      .play_start_o      (playout_play_start),
+      .play_start_slot_o (play_start_slot),
+      .rd_valid_o        (dl_rd_valid),
+      .rd_ready_i        (dl_rd_ready),
+      .rd_slot_o         (dl_rd_slot),
+      .rd_k_o            (dl_rd_k),
+      .rd_data_i         (dl_rd_data),
+      .rd_data_valid_i   (dl_rd_data_valid),
+      .rd_data_ready_o   (dl_rd_data_ready),
+      .rd_discard_i      (dl_rd_discard),
+      .pre_data_o        (pre_data_o),
+      .pre_valid_o       (pre_valid_o),
+      .pre_first_o       (pre_first_o),
+      .pre_last_o        (pre_last_o),
+      .pre_abort_o       (pre_abort_o),
+      .pre_symbol_o      (pre_symbol_o),
+      .abandoned_o       (playout_refused),
+      .played_o          (playout_played)
   );
+
+  // PLAY-OUT REQUESTS IN AN ABANDON
+  // The play-out's requests come from registers decided a cycle ahead. An
+  // abandon seen in their cycle takes the slot, so the ring ignores them,
+  // and here the prefetch and the refusal count are dropped with it.
+  assign play_start        = playout_play_start & ~ev_abandon;
+  assign playout_abandoned = ev_abandon ? '0 : playout_refused;
 
   // DOWNLINK COUNTER EVENTS
   logic [2:0] open_abandoned;
@@ -570,7 +599,7 @@ module mfh_top
   // itself rather than through the UL contexts, which keeps that path
   // inside two units. The DL ring's own answer and count are formed above.
   logic unused_ring;
-  assign unused_ring = ^{ul_ring_abandoned, ul_ring_ready, ev_sym_start, ev_playout.cfg,
+  assign unused_ring = ^{ul_ring_abandoned, ul_ring_ready, ev_sym_start, ev_playout_next.cfg,
                          cfg_pending_derived, ul_abandon, ul_alloc_free, ul_occupancy, dl_alloc_ok,
                          dl_ring_abandoned};
 

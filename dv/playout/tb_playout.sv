@@ -23,8 +23,8 @@ module tb_playout;
   always #1.5625 clk = ~clk;
 
   // DUT PORTS
-  mfh_sym_ev_t                               ev_prefetch;
-  mfh_sym_ev_t                               ev_playout;
+  mfh_sym_ev_t                               ev_prefetch_next;
+  mfh_sym_ev_t                               ev_playout_next;
   logic                                      ev_abandon;
   mfh_slot_state_e [DL_SLOTS-1:0]            slot_state;
   logic            [DL_SLOTS-1:0][SYM_W-1:0] slot_symbol;
@@ -52,11 +52,11 @@ module tb_playout;
   logic                                      played;
 
   mfh_playout dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .ev_prefetch_i    (ev_prefetch),
-      .ev_playout_i     (ev_playout),
-      .ev_abandon_i     (ev_abandon),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ev_prefetch_next_i(ev_prefetch_next),
+      .ev_playout_next_i (ev_playout_next),
+      .ev_abandon_i      (ev_abandon),
       .slot_state_i     (slot_state),
       .slot_symbol_i    (slot_symbol),
       .advance_o        (advance),
@@ -222,23 +222,25 @@ module tb_playout;
 
   // RING AND EVENT DRIVERS
   // Inputs of cycle t are driven half a cycle before the edge that ends t;
-  // the DUT's combinational answers are then sampled and applied at that edge.
+  // the DUT's answers are then sampled and applied at that edge. Events are
+  // driven two cycles before their instants, also when a step in between
+  // withdraws them, as a cleared ENABLE does in the block.
   task automatic drive_cycle();
-    ev_prefetch = '0;
-    ev_playout  = '0;
-    ev_abandon  = 1'b0;
+    ev_prefetch_next = '0;
+    ev_playout_next  = '0;
+    ev_abandon       = 1'b0;
     foreach (plan[i]) begin
-      if (plan[i].prefetch - 1 == cycle) begin
-        ev_prefetch.valid      = 1'b1;
-        ev_prefetch.symbol     = plan[i].symbol;
-        ev_prefetch.cfg.prbs   = PRB_W'(plan[i].prbs);
-        ev_prefetch.cfg.layers = LAYER_CNT_W'(plan[i].layers);
+      if (plan[i].prefetch - 2 == cycle) begin
+        ev_prefetch_next.valid      = 1'b1;
+        ev_prefetch_next.symbol     = plan[i].symbol;
+        ev_prefetch_next.cfg.prbs   = PRB_W'(plan[i].prbs);
+        ev_prefetch_next.cfg.layers = LAYER_CNT_W'(plan[i].layers);
       end
-      if (plan[i].playout - 1 == cycle) begin
-        ev_playout.valid      = 1'b1;
-        ev_playout.symbol     = plan[i].symbol;
-        ev_playout.cfg.prbs   = PRB_W'(plan[i].prbs);
-        ev_playout.cfg.layers = LAYER_CNT_W'(plan[i].layers);
+      if (plan[i].playout - 2 == cycle) begin
+        ev_playout_next.valid      = 1'b1;
+        ev_playout_next.symbol     = plan[i].symbol;
+        ev_playout_next.cfg.prbs   = PRB_W'(plan[i].prbs);
+        ev_playout_next.cfg.layers = LAYER_CNT_W'(plan[i].layers);
       end
     end
     foreach (step_cycles[s]) if (step_cycles[s] - 1 == cycle) ev_abandon = 1'b1;
@@ -343,8 +345,10 @@ module tb_playout;
     if (smp.advance != smp.play_start || (smp.advance && smp.advance_slot != smp.play_start_slot))
       note_error("smp.play_start differs from smp.advance");
 
+    // An abandon in the cycle of a refusal takes the slot and counts it, so
+    // the refusal is not counted then, as in mfh_top
     played_count += int'(smp.played);
-    abandoned_count += int'(smp.abandoned);
+    if (!smp.ev_abandon) abandoned_count += int'(smp.abandoned);
   endtask
 
   // Outputs registered at the edge that starts cycle t, compared in t
@@ -406,9 +410,9 @@ module tb_playout;
       ring_symbol[slot] = '0;
       clear_left[slot]  = 0;
     end
-    ev_prefetch   = '0;
-    ev_playout    = '0;
-    ev_abandon    = 1'b0;
+    ev_prefetch_next = '0;
+    ev_playout_next  = '0;
+    ev_abandon       = 1'b0;
     rd_ready      = 1'b0;
     rd_data_valid = 1'b0;
     rd_data       = '0;
@@ -610,7 +614,7 @@ module tb_playout;
     plan.push_back(make_symbol(90, 10, 12, 10, 16));
     run_plan("", 1'b0, 1'b0, 40);
     reset_bench();
-    plan.push_back(make_symbol(91, 1, 12, 2, 16));
+    plan.push_back(make_symbol(91, 2, 12, 2, 16));
     run_plan("playout_reset_mid_symbol");
 
     print_totals();

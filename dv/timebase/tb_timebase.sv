@@ -11,6 +11,9 @@ module tb_timebase;
   localparam int unsigned EV_PLAYOUT = 3;
   localparam int unsigned EV_START = 4;
   localparam string EV_NAME[EVENTS] = '{"open", "close", "prefetch", "playout", "start"};
+  // Cycles from an event to its instant. The prefetch and play-out events
+  // are given a cycle earlier than the others.
+  localparam int unsigned EV_LEAD[EVENTS] = '{1, 1, 2, 2, 1};
 
   // DUT
   logic                  clk = 1'b0;
@@ -26,7 +29,9 @@ module tb_timebase;
   logic                  running;
   logic [TIME_W-1:0]     block_time;
   mfh_sym_ev_t           ev[EVENTS];
+  logic                  tb_abandon;
   logic                  ev_abandon;
+  logic                  stop;
   logic                  step;
   logic [2:0]            abandoned;
   logic [SYM_W-1:0]      next_open_symbol;
@@ -47,10 +52,10 @@ module tb_timebase;
     .block_time_o       (block_time),
     .ev_dl_open_o       (ev[EV_OPEN]),
     .ev_dl_close_o      (ev[EV_CLOSE]),
-    .ev_prefetch_o      (ev[EV_PREFETCH]),
-    .ev_playout_o       (ev[EV_PLAYOUT]),
+    .ev_prefetch_next_o (ev[EV_PREFETCH]),
+    .ev_playout_next_o  (ev[EV_PLAYOUT]),
     .ev_sym_start_o     (ev[EV_START]),
-    .ev_abandon_o       (ev_abandon),
+    .ev_abandon_o       (tb_abandon),
     .step_o             (step),
     .abandoned_o        (abandoned),
     .next_open_symbol_o (next_open_symbol),
@@ -58,6 +63,12 @@ module tb_timebase;
   );
 
   always #5 clk = ~clk;
+
+  // A cleared ENABLE abandons in the cycle the timebase sees it, and the
+  // events of that cycle are withdrawn. mfh_top does this outside the unit,
+  // and the checks below see the events as the top passes them on.
+  assign stop       = running && !enable;
+  assign ev_abandon = tb_abandon || stop;
 
   // CYCLE AND TIME SOURCE
   // Inputs are driven just after the edge that starts cycle c and outputs
@@ -259,7 +270,7 @@ module tb_timebase;
     change_open_seen = 1'b0;
   endtask
 
-  // Every event must be the exact cycle before an instant of the symbol it names
+  // Every event must come exactly its lead before an instant of the symbol it names
   always @(negedge clk) begin
     if (rst_n && next_open_valid && pending_next_known &&
         next_open_symbol != pending_next_open) begin
@@ -268,17 +279,18 @@ module tb_timebase;
     end
     if (rst_n) begin
       for (int unsigned k = 0; k < EVENTS; k++) begin
-        if (ev[k].valid) begin
+        if (ev[k].valid && !stop) begin
           longint unsigned q;
           int unsigned     i;
           int              set;
           set = (ev[k].cfg.layers == cfg_set[1].layers) ? 1 : 0;
           if (quiet) fail_check($sformatf("%s event while none may fire", EV_NAME[k]));
-          if (!block_at.exists(cycle + 1)) begin
+          if (!block_at.exists(cycle + EV_LEAD[k])) begin
             fail_check("block time unknown");
-          end else if (!find_instant(cfg_set[set], k, block_at[cycle], block_at[cycle+1], q, i)) begin
-            fail_check($sformatf("%s event for symbol %0d not on the cycle before an instant",
-                                 EV_NAME[k], ev[k].symbol));
+          end else if (!find_instant(cfg_set[set], k, block_at[cycle+EV_LEAD[k]-1],
+                                     block_at[cycle+EV_LEAD[k]], q, i)) begin
+            fail_check($sformatf("%s event for symbol %0d not %0d cycles before an instant",
+                                 EV_NAME[k], ev[k].symbol, EV_LEAD[k]));
           end else if (number_of(q, i) != ev[k].symbol) begin
             fail_check($sformatf("%s event names symbol %0d, instant belongs to %0d",
                                  EV_NAME[k], ev[k].symbol, number_of(q, i)));

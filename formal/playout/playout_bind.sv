@@ -1,9 +1,9 @@
 bind mfh_playout playout_checker u_playout_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .ev_prefetch_i  (ev_prefetch_i),
-    .ev_playout_i   (ev_playout_i),
-    .ev_abandon_i   (ev_abandon_i),
+    .ev_prefetch_next_i(ev_prefetch_next_i),
+    .ev_playout_next_i (ev_playout_next_i),
+    .ev_abandon_i      (ev_abandon_i),
     .slot_state_i   (slot_state_i),
     .slot_symbol_i  (slot_symbol_i),
     .advance_i      (advance_o),

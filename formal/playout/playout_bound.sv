@@ -62,11 +62,11 @@ module playout_bound
   logic                                      played;
 
   mfh_playout dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .ev_prefetch_i    (ev_prefetch),
-      .ev_playout_i     (ev_playout),
-      .ev_abandon_i     (ev_abandon),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .ev_prefetch_next_i(ev_prefetch),
+      .ev_playout_next_i (ev_playout),
+      .ev_abandon_i      (ev_abandon),
       .slot_state_i     (slot_state),
       .slot_symbol_i    (slot_symbol),
       .advance_o        (advance),
@@ -139,8 +139,10 @@ module playout_bound
   end
 
   // TIMEBASE
-  // Prefetches go in symbol order to opened symbols, each play-out exactly
-  // lead cycles later. Two symbols may wait between prefetch and play-out.
+  // Prefetches are announced a cycle ahead of their events, in symbol order
+  // to opened symbols, each play-out exactly lead cycles later. Two symbols
+  // may wait between prefetch and play-out. An abandon may come with an
+  // announcement or in the cycle after it, as a cleared ENABLE does.
   logic         [      1:0][      4:0] wait_q = '0;
   logic         [      1:0]            wait_valid_q = '0;
   logic         [      1:0][SYM_W-1:0] wait_symbol_q = '0;
@@ -150,8 +152,7 @@ module playout_bound
   logic         [SYM_W-1:0]            play_symbol;
   mfh_sym_cfg_t                        sym_cfg;
 
-  assign fetch_valid = prefetch_go && rst_n && !ev_abandon && next_fetch_q != next_open_q &&
-                       !(&wait_valid_q);
+  assign fetch_valid = prefetch_go && rst_n && next_fetch_q != next_open_q && !(&wait_valid_q);
   assign play_valid  = (wait_valid_q[0] && wait_q[0] == lead - 5'd1) ||
                        (wait_valid_q[1] && wait_q[1] == lead - 5'd1);
   assign play_symbol = (wait_valid_q[0] && wait_q[0] == lead - 5'd1) ? wait_symbol_q[0]
@@ -218,9 +219,9 @@ module playout_bound
   playout_checker u_check (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .ev_prefetch_i  (ev_prefetch),
-      .ev_playout_i   (ev_playout),
-      .ev_abandon_i   (ev_abandon),
+      .ev_prefetch_next_i(ev_prefetch),
+      .ev_playout_next_i (ev_playout),
+      .ev_abandon_i      (ev_abandon),
       .slot_state_i   (slot_state),
       .slot_symbol_i  (slot_symbol),
       .advance_i      (advance),
@@ -247,6 +248,7 @@ module playout_bound
 
   logic [1:0] dut_state;
   logic [SYM_W-1:0] unfetched;  // symbols opened and not yet prefetched
+  logic [DL_SLOTS-1:0] in_flight;  // RECEIVING slot prefetched, its request or refusal pending
   logic ring_legal;  // states, pointer, clear counts, the playing slot
   logic ring_symbols;  // occupied slots hold the last symbols opened, in ring order
   logic waits_legal;  // waiting play-outs are the last one or two prefetches
@@ -255,6 +257,14 @@ module playout_bound
 
   assign dut_state = 2'(dut.state_q);
   assign unfetched = next_open_q - next_fetch_q;
+
+  always_comb begin
+    for (int slot = 0; slot < DL_SLOTS; slot++) begin
+      in_flight[slot] = (dut.advance_q && dut.advance_slot_q == 2'(slot))
+          || (dut.release_q && dut.refuse_q && dut.release_slot_q == 2'(slot))
+          || (dut.collide_q && dut.guard_slot_q == 2'(slot));
+    end
+  end
 
   always_comb begin
     ring_legal = (alloc_ptr_q < 2'(DL_SLOTS)) && (unfetched <= SYM_W'(DL_SLOTS));
@@ -270,7 +280,11 @@ module playout_bound
     if (dut_state != IDLE && (dut.slot_q >= 2'(DL_SLOTS) || symbol_q[dut.slot_q] != dut.symbol_q)) begin
       ring_legal = 1'b0;
     end
-    if (dut.guard_pending_q && dut.guard_slot_q >= 2'(DL_SLOTS)) ring_legal = 1'b0;
+    if ((dut.collide_q && dut.guard_slot_q >= 2'(DL_SLOTS))
+        || (dut.advance_q && dut.advance_slot_q >= 2'(DL_SLOTS))
+        || (dut.release_q && dut.release_slot_q >= 2'(DL_SLOTS))) begin
+      ring_legal = 1'b0;
+    end
   end
 
   always_comb begin
@@ -281,7 +295,7 @@ module playout_bound
       int unsigned distance;
       logic        guarded;
       distance = (int'(alloc_ptr_q) + 2 * DL_SLOTS - 1 - slot) % DL_SLOTS + 1;
-      guarded  = dut.guard_pending_q && dut.guard_slot_q == 2'(slot);
+      guarded  = in_flight[slot];
       if (state_q[slot] inside {SLOT_RECEIVING, SLOT_PLAYING}
           && symbol_q[slot] != next_open_q - SYM_W'(distance)) begin
         ring_symbols = 1'b0;
@@ -290,8 +304,11 @@ module playout_bound
         waiting = waiting + 1;
         if (SYM_W'(symbol_q[slot] - next_fetch_q) >= unfetched) ring_symbols = 1'b0;
       end
+      // A refusal that waited a cycle may be followed by the next prefetch
       if (guarded && !(state_q[slot] == SLOT_RECEIVING
-                       && symbol_q[slot] == next_fetch_q - SYM_W'(1))) begin
+                       && (symbol_q[slot] == next_fetch_q - SYM_W'(1)
+                           || (dut.release_q && dut.refuse_q && dut.release_slot_q == 2'(slot)
+                               && symbol_q[slot] == next_fetch_q - SYM_W'(2))))) begin
         ring_symbols = 1'b0;
       end
       if (u_check.fetched_q[slot] && u_check.fetched_age_q[slot] > 2'd1) ring_symbols = 1'b0;
@@ -320,7 +337,9 @@ module playout_bound
     if (wait_valid_q == 2'b01 && wait_symbol_q[0] != next_fetch_q - SYM_W'(1)) waits_legal = 1'b0;
     if (wait_valid_q == 2'b10 && wait_symbol_q[1] != next_fetch_q - SYM_W'(1)) waits_legal = 1'b0;
     if (u_check.armed_q && !((wait_valid_q[0] && wait_symbol_q[0] == u_check.armed_symbol_q)
-                     || (wait_valid_q[1] && wait_symbol_q[1] == u_check.armed_symbol_q))) begin
+                     || (wait_valid_q[1] && wait_symbol_q[1] == u_check.armed_symbol_q)
+                     || (u_check.ev_playout_i.valid
+                         && u_check.ev_playout_i.symbol == u_check.armed_symbol_q))) begin
       waits_legal = 1'b0;
     end
   end

@@ -5,8 +5,8 @@ module playout_checker
     input logic rst_ni,
 
     // Play-out ports
-    input mfh_sym_ev_t                               ev_prefetch_i,
-    input mfh_sym_ev_t                               ev_playout_i,
+    input mfh_sym_ev_t                               ev_prefetch_next_i,
+    input mfh_sym_ev_t                               ev_playout_next_i,
     input logic                                      ev_abandon_i,
     input mfh_slot_state_e [DL_SLOTS-1:0]            slot_state_i,
     input logic            [DL_SLOTS-1:0][SYM_W-1:0] slot_symbol_i,
@@ -30,6 +30,24 @@ module playout_checker
   `include "mfh_assert.svh"
 
   localparam int unsigned READS_W = 5;
+
+  // EVENTS OF THIS CYCLE
+  // An event announced in the cycle before stands unless an abandon came
+  // with the announcement. An abandon in its own cycle overrides it below.
+  mfh_sym_ev_t ev_prefetch_i;
+  mfh_sym_ev_t ev_playout_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_prefetch_i <= '0;
+      ev_playout_i  <= '0;
+    end else begin
+      ev_prefetch_i       <= ev_prefetch_next_i;
+      ev_prefetch_i.valid <= ev_prefetch_next_i.valid && !ev_abandon_i;
+      ev_playout_i        <= ev_playout_next_i;
+      ev_playout_i.valid  <= ev_playout_next_i.valid && !ev_abandon_i;
+    end
+  end
 
   // ARMED SYMBOL
   // A symbol advanced by the play-out and not abandoned since starts on the
@@ -115,12 +133,17 @@ module playout_checker
     end
   end
 
-  assign release_receiving = release_i && (release_slot_i < 2'(DL_SLOTS))
+  // Requests made in the cycle of an abandon are ignored by the ring, and
+  // the refusal count of that cycle is dropped by mfh_top
+  logic refused;
+
+  assign release_receiving = release_i && !ev_abandon_i && (release_slot_i < 2'(DL_SLOTS))
                              && slot_state_i[release_slot_i] == SLOT_RECEIVING;
+  assign refused = abandoned_i == 3'd1 && !ev_abandon_i;
 
   // K comes from the prefetch snapshot alone
   logic unused_playout_cfg;
-  assign unused_playout_cfg = ^ev_playout_i.cfg;
+  assign unused_playout_cfg = ^{ev_playout_i.cfg, ev_playout_next_i.cfg};
 
 `ifdef FORMAL
   // PREVIOUS CYCLE
@@ -177,7 +200,7 @@ module playout_checker
                                             && slot_state_i[advance_slot_i] == SLOT_RECEIVING);
   assign release_occupied  = !release_i || (release_slot_i < 2'(DL_SLOTS)
       && slot_state_i[release_slot_i] inside {SLOT_RECEIVING, SLOT_PLAYING});
-  assign refusal_counted   = ((abandoned_i == 3'd1) == release_receiving)
+  assign refusal_counted   = (refused == release_receiving)
                              && (abandoned_i == '0 || abandoned_i == 3'd1);
 
   always_ff @(posedge clk_i) begin
@@ -233,9 +256,8 @@ module playout_checker
       release_i |-> release_slot_i < 2'(DL_SLOTS) && slot_state_i[release_slot_i] inside {SLOT_RECEIVING, SLOT_PLAYING},
       clk_i, rst_ni)
   `MFH_ASSERT(RefusedSlotReturned, refused_returned, clk_i, rst_ni)
-  `MFH_ASSERT(RefusalCounted,
-              abandoned_i inside {3'd0, 3'd1} && (abandoned_i == 3'd1) == release_receiving, clk_i,
-              rst_ni)
+  `MFH_ASSERT(RefusalCounted, abandoned_i inside {3'd0, 3'd1} && refused == release_receiving,
+              clk_i, rst_ni)
 `endif
 
 endmodule
