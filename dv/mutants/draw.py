@@ -222,7 +222,10 @@ def main():
                         "# rtl/. Rows are drawn by dv/mutants/draw.py and later draws only add rows.\n"
                         + "\t".join(COLUMNS) + "\n")
         table.write(f"# draw seed {args.seed}, {args.count} rows over {' '.join(args.units)}\n")
-        for offset, row in enumerate(drawn, start=len(rows) + 1):
+        # Ids go on from the highest one in the table, comments included, because rows
+        # whose lines are gone leave it and their ids are not given again
+        first = max((int(found) for found in re.findall(r"\bm(\d+)\b", text)), default=0) + 1
+        for offset, row in enumerate(drawn, start=first):
             table.write("\t".join([f"m{offset:02d}"] + row) + "\n")
     print(f"draw.py: {len(drawn)} rows added to {TABLE.relative_to(ROOT)}")
 
