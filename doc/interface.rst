@@ -1223,15 +1223,71 @@ Concurrent requests
        context unless another is free. Checks 9 and 14 keep every passed set
        from bringing the two within 10 ns of each other.
 
+Downlink unit interfaces
+------------------------
+
+The internal interfaces below and those of the uplink are fixed in
+``mfh_pkg`` and wired in ``mfh_top``. They are not visible at the block's
+ports. No signal that a unit takes from another unit reaches one of its
+outputs to a third unit, or back, without passing a register, so that no
+path between flops crosses more than one unit boundary (``make
+synth-paths``). The few gates that ``mfh_top`` keeps for itself (the
+schedule stop, the DL allocation answer and the masking of the play-out's
+requests in an abandon cycle) are the only logic between units. The cycles
+seen at the ports are those stated above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - rule
+   * - timebase, DL buffer ring, section table, UL contexts
+     - ``ev_dl_open``, ``ev_dl_close``, ``ev_abandon``
+     - the event is seen in the cycle before its instant, and the abandon in
+       the cycle before the abandon cycle. The timebase gives them from its
+       registers without the stop. ``mfh_top`` raises ``ev_abandon`` and
+       clears the window events' valid in every cycle in which the timebase
+       is running and ``CTRL.ENABLE`` is low, which is ``w + 1`` for a write
+       in ``w``
+   * - DL buffer ring, section table, UL contexts
+     - ``alloc_free``, ``occupancy``, ``alloc_slot``
+     - from the ring's registers. ``mfh_top`` forms the allocation answer
+       (open event, no abandon, ``alloc_free``) and the number of slots an
+       abandon takes, exactly as the ring does
+   * - timebase, play-out
+     - ``ev_prefetch_next``, ``ev_playout_next``
+     - from registers, seen two cycles before the instant, that is one cycle
+       before the event. An abandon seen with the announcement withdraws
+       it. One seen in the next cycle overrides the event as usual
+   * - play-out, DL buffer ring
+     - ``advance``, ``release`` and their slots, ``slot_state``,
+       ``slot_symbol``
+     - the play-out decides its requests a cycle ahead and drives them from
+       registers, so they reach the ring in the same cycles as the events
+       they answer. It looks up a prefetched symbol's slot in the ring state
+       of the cycle before its prefetch event. Between the two cycles only
+       the play-out and an abandon change a RECEIVING slot, and checks 6 and
+       7 put every window open at least ``beats + 16`` cycles before its
+       prefetch. The ring ignores requests made in the cycle of an abandon
+   * - play-out, DL buffer read port
+     - ``rd_data_ready``, ``rd_data_valid``
+     - ``rd_data_ready`` is a register. From its play-out instant a symbol
+       takes a beat in every cycle, so the last load, and the release that
+       comes with it, are known a cycle ahead. A first beat popped for a
+       play-out that an abandon cancels in that cycle is dropped, and the
+       symbol sends nothing
+   * - play-out, section table and counters
+     - ``play_start``, ``abandoned`` (refusal)
+     - registered like the advance. ``mfh_top`` drops both in an abandon
+       cycle, in which the ring's abandon takes and counts the slot
+
 Uplink unit interfaces
 ----------------------
 
-These internal interfaces are fixed in ``mfh_pkg`` and wired in
-``mfh_top``. They are not visible at the block's ports. No signal that an
-uplink unit takes from another unit reaches one of its outputs to a third
-unit, or back, without passing a register, so that no path between flops
-crosses more than one unit boundary (``make synth-paths``). A packet's start
-cycle is therefore known to the egress and the pacer one cycle later.
+As on the downlink, no path between flops crosses more than one unit
+boundary. A packet's start cycle is therefore known to the egress and the
+pacer one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -1241,8 +1297,9 @@ cycle is therefore known to the egress and the pacer one cycle later.
      - rule
    * - timebase, UL contexts and UL buffer ring
      - ``ev_dl_open``, ``ev_dl_open_start`` (``S(n)``), ``ev_abandon``
-     - the event is seen in the cycle before the instant, as on the DL. The
-       ring takes ``ev_abandon`` from the timebase directly
+     - the event is seen in the cycle before the instant, with the stop
+       applied in ``mfh_top`` as on the DL. The ring takes ``ev_abandon``
+       from there and not through the contexts
    * - ingress, UL contexts
      - ``st_req`` with ``ul`` set, ``st_rsp``
      - answered two cycles after the request, like the DL section table,

@@ -29,10 +29,13 @@ Before placement the synchronized reset is a single unbuffered net to every
 flop, so paths launched by the reset synchronizer are excluded until clock
 tree synthesis (``syn/reset_timing.tcl``).
 
-We ran ``make synth`` on the tree with the changes under Paths between
-units, with every unit wired in ``mfh_top``, so all four data rotators and
-their four enable rotators are live. Synthesis took 17 minutes on a shared
-8-core machine. ``make synth-units`` ran on an earlier copy of the tree, in
+We ran ``make synth`` on the tree with the downlink changes under Paths
+between units, with every unit wired in ``mfh_top``, so all four data rotators
+and their four enable rotators are live. The whole target took 22 minutes on a
+4-core machine shared with two layout runs. The figures before these changes
+were taken on a tree without the later configuration-check and UL-context
+changes, so the registers, the UL contexts and the section table grew since
+then as well. ``make synth-units`` ran on an earlier copy of the tree, in
 which the uplink units were wired but their RTL was still changing, so its
 table differs from the full-size one in those units as well.
 
@@ -42,9 +45,9 @@ table differs from the full-size one in those units as well.
    * - figure
      - value
    * - standard cells
-     - 261,576
+     - 270,505
    * - standard-cell area
-     - 34,255.1 um2
+     - 35,243.8 um2
    * - macro area
      - 537,305.1 um2
    * - rotator instances (four data, four enable)
@@ -52,7 +55,7 @@ table differs from the full-size one in those units as well.
    * - rotator area
      - 1,959.4 um2
    * - rotator share (limit under 15%)
-     - 5.72%
+     - 5.56%
    * - worst setup slack at WC
      - +542.9 ps
    * - worst hold slack at WC
@@ -64,13 +67,12 @@ table differs from the full-size one in those units as well.
 
 The worst setup path is the APB read multiplexer from ``paddr_i`` to
 ``prdata_o``, which sits between the 30% input and output budgets. The worst
-path between flops has +1,365.1 ps and stays inside the UL contexts, from a
-context's symbol register through the combiner intake's symbol match into a
-pending bit. Before the changes under Paths between units it had +644.8 ps
-and ran from the scheduler through the egress framer and the UL contexts. The worst hold paths at BC
-run from the UL buffer's write data register into its bank macros. Hold
-before clock tree synthesis is reported but not checked, because hold is
-repaired in layout.
+path between flops has +1,567.3 ps and stays inside the scheduler's deadline
+sorter, from ``index_q`` to ``order_o``. Before the uplink changes under Paths
+between units it had +644.8 ps and ran from the scheduler through the egress
+framer and the UL contexts. The worst hold paths at BC run from the UL
+buffer's write data register into its bank macros. Hold before clock tree
+synthesis is reported but not checked, because hold is repaired in layout.
 
 Units
 ~~~~~
@@ -94,69 +96,69 @@ carrier.
      - flops
      - largest flop array (bits)
    * - ``mfh_ctb`` (``u_dl_ctb``)
-     - 45,273
-     - 5,570.1
+     - 45,319
+     - 5,577.6
      - 5,241
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_ctb`` (``u_ul_ctb``)
-     - 39,992
-     - 5,024.1
+     - 39,986
+     - 5,027.1
      - 5,216
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_timebase`` (``u_timebase``)
-     - 38,138
-     - 4,928.9
-     - 5,015
+     - 37,831
+     - 4,906.6
+     - 5,016
      - ``ring_instant_q``, 2,560
    * - ``mfh_ingress`` (``u_ingress``)
-     - 9,757
-     - 2,186.8
+     - 9,686
+     - 2,168.7
      - 4,499
      - ``beat_data_q``, 2,076
    * - ``mfh_sect_table`` (``u_sect_table``)
-     - 24,662
-     - 3,317.4
+     - 26,313
+     - 3,362.2
      - 3,833
      - ``received_q``, 1,728
    * - ``mfh_playout`` (``u_playout``)
-     - 3,160
-     - 461.7
-     - 629
+     - 3,483
+     - 505.4
+     - 682
      - ``pre_data_q``, 512
    * - ``mfh_regs`` (``u_regs``)
-     - 34,185
-     - 4,344.4
-     - 4,114
+     - 40,549
+     - 5,049.7
+     - 4,346
      - ``shadow_q``, 1,316
    * - ``mfh_ul_ctx`` (``u_ul_ctx``)
-     - 12,273
-     - 1,775.9
-     - 2,262
+     - 13,485
+     - 1,979.9
+     - 2,519
      - ``u_intake.beat_data_q``, 512
    * - ``mfh_ul_sched`` (``u_ul_sched``)
-     - 35,910
-     - 4,147.4
+     - 35,576
+     - 4,166.4
      - 2,420
      - ``progress_q``, 576
    * - ``mfh_pacer`` (``u_pacer``)
-     - 864
-     - 105.3
+     - 895
+     - 107.1
      - 36
      - ``kept_q``, 18
    * - ``mfh_egress`` (``u_egress``)
-     - 17,291
-     - 2,385.1
+     - 17,318
+     - 2,385.7
      - 3,141
      - ``out_data_q``, 1,536
    * - ``mfh_top`` own logic
-     - 71
-     - 8.0
+     - 64
+     - 7.2
      - 2
      - ``u_rst_sync.sync_q``, 2
    * - whole block
-     - 261,576
-     - 34,255.1
-     - 36,408
+     - 270,505
+     - 35,243.8
+     - 36,951
      - largest above
 
 .. list-table:: Units at the layout size (make synth-units, ``MAX_PRB_P = 64``)
@@ -322,9 +324,12 @@ It takes about two minutes and 1 GB.
    * - before the changes below
      - 95
      - 198
-   * - now
+   * - after the uplink changes
      - 39
      - 65
+   * - now, after the downlink changes
+     - 0
+     - 0
 
 The first run found these feed-throughs, listed by unit and input.
 
@@ -382,7 +387,7 @@ The first run found these feed-throughs, listed by unit and input.
      - registers
      - DL and UL buffers, section table, play-out, UL contexts,
        registers
-     - remains
+     - moved to ``mfh_top``
    * - ``u_dl_ctb``
      - ``alloc_i``, ``abandon_i``
      - ``alloc_ok_o``, ``abandoned_o``
@@ -402,7 +407,7 @@ The first run found these feed-throughs, listed by unit and input.
        ``abandoned_o``
      - timebase, DL buffer
      - DL buffer, section table, registers
-     - remains
+     - registered
 
 The uplink paths were removed as follows. The rules are in the uplink
 unit interfaces of ``doc/interface.rst``.
@@ -421,7 +426,8 @@ unit interfaces of ``doc/interface.rst``.
 - The UL contexts register the busy bits, acknowledge a held descriptor
   read from a register, follow the ring's pointer, take a slot's FULL state
   from their own contexts and no longer hold ring requests back for an
-  abandon. The UL ring takes the abandon from the timebase.
+  abandon. The UL ring takes the abandon as the DL ring does, not through
+  the contexts.
 
 Two downlink feed-throughs were removed without changing any cycle. The DL
 ring gives whether an allocation would be taken and how many slots an
@@ -433,19 +439,49 @@ With these changes ``make test-top`` still drains the full UL symbol in
 5,319 cycles at MTU 9,000 and 5,618 at MTU 1,500 (limit 5,677), and the
 fullest 1 us window of the pacer tests is 99.9% of its limit.
 
-The downlink paths remain. The timebase withdraws the events already
-announced when ``CTRL.ENABLE`` is cleared, in the cycle after the APB
-write, so that the abandon cycle is ``w + 2``. Registering the enable in
-the timebase would move the abandon to ``w + 3``. The play-out acts on an
-event in the cycle it is seen, one cycle before its instant, so that the
-slot becomes PLAYING on ``F(n)`` and the first beat leaves on ``P(n)``.
-Registering its ring requests or its read-buffer pop would move these
-instants by a cycle, and with them the underrun and window outcomes that
-the specification ties to the cycle the slot leaves RECEIVING. Removing the
-play-out's paths needs events one cycle earlier from the timebase. The
-enable's gating could instead move out of the timebase, as the DL
-allocation answer did, if the timebase gave its events ungated. We have not
-made either change.
+The downlink paths were removed as follows, and no cycle seen at the ports
+has moved. The rules are in the downlink unit interfaces of
+``doc/interface.rst``.
+
+- The timebase gives its events and its abandon from its registers without
+  the stop. ``mfh_top`` forms the stop as the timebase's running flag and
+  not ``CTRL.ENABLE``, raises the abandon with it and clears the valid of
+  the window-open and window-close events, so the abandon cycle of a stop
+  is still ``w + 2``.
+- The prefetch and play-out trackers of the timebase compare the block time
+  one cycle further ahead and announce their events two cycles before the
+  instant. Their hold is that of the next cycle. The other trackers and the
+  generator are unchanged, and the early trackers never hold more entries
+  than the start tracker (``EarlyWithinStart``), so the schedule ring fills
+  as before.
+- The play-out decides its ring requests, the section table's start, its
+  refusal count and the read buffer's pop one cycle ahead, from its own
+  next state, the announced events and the ring state, and drives them
+  from registers. From its play-out instant a symbol takes a beat in every
+  cycle (``BeatFeed``), so its last load and the release of its slot are
+  known a cycle ahead. A slot that is RECEIVING with the prefetched symbol
+  cannot change between the lookup and the prefetch event, except by the
+  play-out itself or by an abandon, which cancels the decision.
+- A cleared ``CTRL.ENABLE`` is known only in the cycle in which it
+  abandons, so it can meet a request decided the cycle before. The ring
+  already ignores requests in an abandon cycle. ``mfh_top`` drops the
+  section table's start and the refusal count in that cycle, and the
+  play-out drops a first beat that it popped for a play-out start cancelled
+  that way.
+
+The glue that ``mfh_top`` keeps between units is the stop (an AND, an OR and
+two ANDs on the event valids), the DL allocation answer and abandon count, and
+the masking of the start and the refusal count (two ANDs), about a dozen gates
+besides the abandon-count adder that was already there. It is not in any
+layout unit, and it lies on paths that start at a flop of the timebase, the
+registers or the play-out and end at a flop of the next unit.
+
+With these changes ``make synth-paths`` finds no feed-through between units
+and no path through two or more boundaries, and passes. ``make test JOBS=2``
+passed (265 tests, 81 of them top-level) and so did ``make formal JOBS=2``
+(12 tasks), the play-out proof with the harness changes given under Formal
+proofs. Registering the play-out's decisions costs it 53 flops, and ``make
+synth`` (Synthesis, above) still shows +542.9 ps of setup slack at WC.
 
 Layout
 ------
@@ -523,13 +559,13 @@ with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
      - 16,327
      - ``make synth-units``
 
-The top level's own logic (the reset synchronizer, the DL allocation answer
-and a few gates in all) is not laid out. Paths between units are timed in a
-unit's layout only against the port budgets of the shared constraints, 30%
-of the period on each side, so a path that crosses a unit combinationally
-gets 40% of the period there. The uplink has no such path any more, and the
-downlink paths that remain are listed under Paths between units. The
-gate-level run is described in the test plan (``make gls``).
+The top level's own logic (the reset synchronizer, the schedule stop, the
+DL allocation answer and the masking of the play-out's requests, a few
+gates in all) is not laid out. Paths between units are timed in a unit's
+layout only against the port budgets of the shared constraints, 30% of the
+period on each side, so a path that crosses a unit combinationally would
+get 40% of the period there. No path does so any more (Paths between
+units). The gate-level run is described in the test plan (``make gls``).
 
 Floorplan
 ~~~~~~~~~
@@ -769,12 +805,12 @@ of about 15. The whole of ``make formal JOBS=1`` took 7 min 33 s.
      - play-out bound (below)
      - ``K = 12``, 16 layers, 3 slots
      - k-induction, depth 14, unbounded
-     - 47 s
+     - 109 s (see below)
    * - ``formal-playout``, ``cover``
      - the cases of the play-out proof are reached
      - as above
      - cover, depth 30
-     - 172 s
+     - 469 s (see below)
    * - ``formal-egress``, ``prove``
      - egress sequence numbers rise by one per stream
      - shipped size
@@ -785,6 +821,11 @@ of about 15. The whole of ``make formal JOBS=1`` took 7 min 33 s.
      - shipped size
      - cover, depth 9
      - 6 s
+
+The two play-out times are from ``make -j2 formal-playout`` after the
+play-out's requests were registered, with both tasks side by side on a
+4-core machine that two layout runs shared. The other tasks were not run
+again for this table.
 
 The address tasks are combinational, so their one step covers every
 input, which makes them complete proofs at their size. The ``full_*`` tasks
@@ -893,9 +934,11 @@ models of its neighbours:
 
 - a DL ring of three slots, allocated in ring order to consecutive symbols
   and cleared in three cycles
-- a timebase that prefetches open symbols in order and fires each play-out
-  event a fixed lead of 12 to 31 cycles after its prefetch, with at most two
-  symbols waiting
+- a timebase that announces the prefetches of open symbols in order, one
+  cycle ahead of the event as the real timebase does, and each play-out a
+  fixed lead of 12 to 31 cycles after its prefetch, with at most two symbols
+  waiting. An abandon may come with an announcement or in the cycle after
+  it, as a cleared ``CTRL.ENABLE`` can
 - a read port that returns reads in order after a fixed latency of 4 to 8
   cycles, holds at most 6 to 9 reads, and gives its ready either
   combinationally or from a register like the buffer's credit, with the
@@ -942,8 +985,8 @@ depth 14:
   PLAYING slot is the sequencer's own slot and symbol
 - ``RingSymbols``: occupied slots hold the last symbols opened in ring
   order, the slots not yet prefetched are the RECEIVING ones apart from a
-  refused slot waiting for its release, and a refused slot is released in
-  time
+  slot whose advance or refusal the play-out has decided and not yet made,
+  and a refused slot is released in time
 - ``WaitsLegal``: the symbols waiting for their play-out events are the one
   or two last prefetched, and the armed symbol is one of them
 - ``SequencerLegal``: the sequencer is filling exactly while a symbol is
@@ -956,7 +999,7 @@ depth 14:
 The cover task reaches a symbol played whole (also at latency 8 and lead 12,
 and with the buffer's own latency 5, capacity 6 and registered ready), a
 symbol aborted, a refusal, and a symbol played whole after a refusal, all by
-step 27 of 30.
+step 28 of 30.
 
 The proof leaves out carriers other than one PRB, layer counts other than
 16, read ports that stall a read, and leads, latencies or capacities outside
@@ -971,7 +1014,9 @@ Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 We checked that the proofs and the bound checkers catch real faults with the
-deliberate test bugs below. Each was applied to a copy of the RTL outside the
+deliberate test bugs below. The play-out bugs were applied to the play-out
+as it was before its requests were registered, and have not been applied to
+the present one. Each was applied to a copy of the RTL outside the
 repository, and none is part of the project. The BMC runs (depth 32) use the
 harness without its invariant assertions, so that only the end properties
 can fail. The DL element prove task, invariants included, was also run on
@@ -1020,12 +1065,14 @@ the first five buffer bugs and failed on each.
 Mutation testing
 ----------------
 
-``dv/mutants/mutants.tsv`` holds 36 deliberate one-line faults, 20 in control
-logic and 16 in datapath. These are deliberate test bugs, applied only to
+``dv/mutants/mutants.tsv`` holds 36 deliberate one-line faults, 21 in control
+logic and 15 in datapath. These are deliberate test bugs, applied only to
 copies of the repository. The first draw took 30 rows, 5 per unit and 15 each
-in control logic and datapath, and a later draw added m31 to m42 for the UL
-contexts, the scheduler and the egress. Rows m11, m15, m16, m35, m37 and m42
-have left the table because their lines are gone from the RTL. ``dv/mutants/draw.py`` drew the lines
+in control logic and datapath, a second draw added m31 to m42 for the UL
+contexts, the scheduler and the egress, and a third (seed 6029) added m43 to
+m45 for the play-out after its requests were registered. Rows m11, m15, m16,
+m22, m23, m24, m35, m37 and m42 have left the table because their lines are
+gone from the RTL. New ids go on from the highest one in the table. ``dv/mutants/draw.py`` drew the lines
 once, with one seeded ``shuf`` over every candidate line of the units, and
 picked each fault from a fixed list of operators:
 
@@ -1065,12 +1112,14 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - outcome
      - caught by
    * - playout
-     - m21 to m25
+     - m21, m25, m43 to m45
      - ``test-playout``
-     - 5 killed
-     - m23 and m25 by failing tests (11 and 7 of them), m21 by the bound
-       play-out checker's ``RefusedSlotReturned``, m22 by the
-       ``OnePlayout`` assertion and m24 by ``ReadPlayingSlot``
+     - 4 killed, 1 equivalent
+     - m25 by 7 failing tests, m21 by the bound play-out checker's
+       ``RefusedSlotReturned``, m43 by the ``FirstOnInstant`` assertion and
+       m44 by ``ReleaseOnLastLoad``. m45 reverses the bits of the one-bit
+       ``ready_d`` and is proved equivalent by
+       ``dv/mutants/equivalent/m45.eqy``
    * - ingress
      - m12 to m14
      - ``test-ingress``
@@ -1093,8 +1142,8 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - m06 to m10
      - ``test-timebase``
      - 5 killed
-     - m07 to m10 by failing tests, m06 by the divider's
-       ``DivRemainderBelowDivisor`` assertion
+     - m07 to m10 by the ``AlignedWithinHold`` assertion, m06 by the
+       divider's ``DivRemainderBelowDivisor`` assertion
    * - registers
      - m26 to m30
      - ``test-timebase``
@@ -1121,6 +1170,10 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - m31 by a failing test. m41 is waived as unreachable, with its reason
        in ``dv/mutants/waivers.tsv``
 
+The play-out and timebase rows were run again after the downlink changes
+(``python3 dv/mutants/run.py --jobs 1 --units playout``, then ``timebase``).
+The other rows are from the earlier run with ``--jobs 2``.
+
 Mutant m29 sets the default of the multiplier operand ``mul_a`` in
 ``mfh_cfg_check`` to all ones. The operand register takes ``mul_a`` only when
 ``mul_start`` is set, and every sequencer state that sets ``mul_start`` also
@@ -1131,4 +1184,5 @@ left unmatched). ``run.py`` runs the proof for a survivor that has one and
 reports it as equivalent only when eqy passes.
 
 On two cores, in the run of ``.ci/run`` recorded in the README, ``make
-mutants`` took 2,421 s for the 36 rows, including the two eqy proofs.
+mutants`` took 2,421 s for the 36 rows of the table at that time, including
+the two eqy proofs.

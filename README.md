@@ -74,9 +74,11 @@ permutation in both formats is a rotation, done by a log-depth rotator.
 - Egress (`mfh_egress`): header and per-stream sequence numbers, one row read
   per beat, a skid buffer for `m_axis_tready_i`, and frames whose slot is
   released mid-frame ended with `m_axis_tuser_o`.
-- Every output of the scheduler, pacer and egress that reaches another unit
-  leaves from a register, so no uplink path between flops runs through more
-  than one unit boundary.
+- No path between flops runs combinationally through more than one unit
+  boundary. The scheduler, pacer, egress and play-out drive other units from
+  registers, the play-out deciding its requests a cycle ahead from events
+  that the timebase announces two cycles before their instants, and the stop
+  of a cleared `CTRL.ENABLE` is applied by a few gates in `mfh_top`.
 - Registers: APB4 slave with shadow and active sets, COMMIT applied at the
   timebase's slot boundary, the configuration check with fourteen refusal
   codes, level interrupts and 21 saturating counters. The C header is
@@ -131,19 +133,19 @@ Debian packages it needs.
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
 | unit and top-level tests | all pass | 265 passed, 0 failed (81 top-level, 184 unit) | make test |
-| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.72% | make synth |
+| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
-| paths between flops through two or more layout units | none | 65, all downlink (198 before the uplink was registered) | make synth-paths |
+| paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
 | every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 11 units | none finished (best stages below) | make pnr |
-| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 24 precoder beats, one UL frame and 21 counters as specified | make gls |
+| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 24 precoder beats, one UL frame and 21 counters as specified (on the RTL before the downlink paths were removed, not rerun since) | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun in this release) | make model |
-| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.4% of 2,338 lines, 98.4% of 680 branches, 108 of 108 cover points | make coverage |
-| planted one-line faults caught (36 rows) | all, at most two waived | 33 killed, 2 proved equivalent (eqy), 1 waived as unreachable | make mutants |
+| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.4% of 2,373 lines, 98.4% of 706 branches, 108 of 108 cover points | make coverage |
+| planted one-line faults caught (36 rows) | all, at most two waived | 32 killed, 3 proved equivalent (eqy), 1 waived as unreachable (play-out and timebase rows run again after the downlink changes, the others from the release run) | make mutants |
 | `.ci/run` on 2 cores, clean clone, empty HOME | far inside 120 minutes, aim 30 | 69 min 14 s, passed (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
@@ -174,14 +176,6 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   to the unit's own clock insertion delay has not been made
   (`doc/results.rst`, Layout). Timing of the whole block is therefore known
   only from `make synth`, with ideal clocks and wires.
-- `make synth-paths` fails on 65 downlink paths through a second unit:
-  from the registers through the timebase's enable gating, and from the
-  timebase and the DL buffer through the play-out's event handling into the
-  DL buffer, the section table and the counters. The specification fixes the
-  cycles these act on, and removing them needs the timebase to give its
-  events one cycle earlier (`doc/results.rst`, Paths between units). Until
-  then the 30% port budgets of the unit-by-unit layout do not add up on
-  these paths, and the full-size synthesis times them with ideal wires only.
 - The specification lets the free of an expired UL context come up to four
   cycles (12.5 ns) late when several frees fall due together, which is more
   than the 10 ns margin of checks 9 and 14. A symbol whose window opens in
