@@ -154,7 +154,8 @@ module mfh_top
   // A cleared ENABLE abandons the schedule in the cycle the timebase first
   // sees it, and the window events of that cycle are withdrawn. This is done
   // here from the timebase's and the registers' flops so that no path runs
-  // through the timebase. The play-out ignores early events itself.
+  // through the timebase. The play-out applies the abandon to the events
+  // announced to it.
   logic        schedule_stop;
   logic        ev_abandon;
   mfh_sym_ev_t ev_dl_open;
