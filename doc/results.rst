@@ -1015,8 +1015,8 @@ Deliberate test bugs
 
 We checked that the proofs and the bound checkers catch real faults with the
 deliberate test bugs below. The play-out bugs were applied to the play-out
-as it was before its requests were registered, and have not been applied to
-the present one. Each was applied to a copy of the RTL outside the
+as it was before its requests were registered and again to the present one,
+where the announced events make every trace a cycle longer. Each was applied to a copy of the RTL outside the
 repository, and none is part of the project. The BMC runs (depth 32) use the
 harness without its invariant assertions, so that only the end properties
 can fail. The DL element prove task, invariants included, was also run on
@@ -1049,18 +1049,25 @@ the first five buffer bugs and failed on each.
      - ``BeatOnTime``, BMC step 8
    * - ``mfh_playout.sv``
      - the first beat is not taken on the play-out instant
-     - ``FirstOnInstant``, BMC step 16. In ``make test-playout``, with the
-       RTL's own play-out assertions removed from that copy, the bound
-       checker's ``FirstOnInstant`` stopped the bench
+     - ``FirstOnInstant``, BMC step 16, and step 17 on the present
+       play-out, where the bug leaves the start out of the pop decided a
+       cycle ahead. In ``make test-playout``, with the RTL's own play-out
+       assertions removed from the earlier copy, the bound checker's
+       ``FirstOnInstant`` stopped the bench
    * - ``mfh_playout.sv``
      - the last beat is loaded one beat early
-     - ``LastIsKthBeat`` and ``NoneLeftBehind``, BMC step 26
+     - ``LastIsKthBeat`` and ``NoneLeftBehind``, BMC step 26, and step 27
+       on the present play-out
    * - ``mfh_playout.sv``
      - an abandon leaves the pending reads out of the beats to drop
-     - ``NoneLeftBehind``, BMC step 30
+     - ``NoneLeftBehind``, BMC step 30. On the present play-out the trace
+       needs step 32, one past the depth of 32, so that run passes, and a
+       run at depth 36 fails there. ``make test-playout`` also fails on it,
+       with wrong data in ``playout_abort_mid_symbol`` and the
+       ``NoDiscardPlayed`` assertion
    * - ``mfh_playout.sv``
      - no read is issued while a symbol is being sent
-     - ``NoGapInSymbol``, BMC step 22
+     - ``NoGapInSymbol``, BMC step 22, and step 23 on the present play-out
 
 Mutation testing
 ----------------
