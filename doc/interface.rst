@@ -1233,8 +1233,11 @@ outputs to a third unit, or back, without passing a register, so that no
 path between flops crosses more than one unit boundary (``make
 synth-paths``). The few gates that ``mfh_top`` keeps for itself (the
 schedule stop, the DL allocation answer and the masking of the play-out's
-requests in an abandon cycle) are the only logic between units. The cycles
-seen at the ports are those stated above.
+requests while ``ev_abandon`` is seen) are the only logic between units. The
+cycles seen at the ports are those stated above. In these tables an abandon
+acts in the cycle in which ``ev_abandon`` is seen, which is the cycle before
+the abandon cycle ``A`` of the schedule (``w + 1`` for a stop written in
+``w``).
 
 .. list-table::
    :header-rows: 1
@@ -1256,7 +1259,8 @@ seen at the ports are those stated above.
        (open event, no abandon, ``alloc_free``) and the number of slots an
        abandon takes, exactly as the ring does
    * - timebase, play-out
-     - ``ev_prefetch_next``, ``ev_playout_next``
+     - ``ev_prefetch_next``, ``ev_playout_next``, and ``ev_abandon`` as
+       ``mfh_top`` raises it
      - from registers, seen two cycles before the instant, that is one cycle
        before the event. An abandon seen with the announcement withdraws
        it. One seen in the next cycle overrides the event as usual
@@ -1269,7 +1273,7 @@ seen at the ports are those stated above.
        of the cycle before its prefetch event. Between the two cycles only
        the play-out and an abandon change a RECEIVING slot, and checks 6 and
        7 put every window open at least ``beats + 16`` cycles before its
-       prefetch. The ring ignores requests made in the cycle of an abandon
+       prefetch. The ring ignores requests made while ``ev_abandon`` is seen
    * - play-out, DL buffer read port
      - ``rd_data_ready``, ``rd_data_valid``
      - ``rd_data_ready`` is a register. From its play-out instant a symbol
@@ -1279,8 +1283,8 @@ seen at the ports are those stated above.
        symbol sends nothing
    * - play-out, section table and counters
      - ``play_start``, ``abandoned`` (refusal)
-     - registered like the advance. ``mfh_top`` drops both in an abandon
-       cycle, in which the ring's abandon takes and counts the slot
+     - registered like the advance. ``mfh_top`` drops both while ``ev_abandon``
+       is seen, because the ring's abandon then takes and counts the slot
 
 Uplink unit interfaces
 ----------------------
@@ -1309,8 +1313,8 @@ pacer one cycle later.
      - the contexts own every ring request except the abandon. A slot turns
        FULL only once its ``K``-th column has reached the banks. The contexts
        follow the ring's pointer in a register of their own and take a slot's
-       FULL state from their full contexts. Requests and writes made in the
-       cycle of an abandon are ignored by the ring or dropped by the buffer
+       FULL state from their full contexts. Requests and writes made while
+       ``ev_abandon`` is seen are ignored by the ring or dropped by the buffer
    * - UL contexts, scheduler and egress
      - ``ctx[4]`` (``mfh_ul_ctx_t``), ``pending[4][64]``
      - registered. ``full`` drops no later than the cycle the slot leaves

@@ -464,8 +464,8 @@ has moved. The rules are in the downlink unit interfaces of
   play-out itself or by an abandon, which cancels the decision.
 - A cleared ``CTRL.ENABLE`` is known only in the cycle in which it
   abandons, so it can meet a request decided the cycle before. The ring
-  already ignores requests in an abandon cycle. ``mfh_top`` drops the
-  section table's start and the refusal count in that cycle, and the
+  already ignores requests while ``ev_abandon`` is seen. ``mfh_top`` drops
+  the section table's start and the refusal count in that cycle, and the
   play-out drops a first beat that it popped for a play-out start cancelled
   that way.
 
