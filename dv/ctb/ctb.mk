@@ -6,7 +6,10 @@ CTB_TRACK   := dv/ctb/ctb_track_checker.sv dv/ctb/ctb_track_monitor.sv
 CTB_TB      := $(UNIT_RESULT_PKG) dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv $(CTB_TRACK) dv/ctb/ctb_track_bind.sv
 CTB_PROPS   := formal/ctb/ctb_addr_props.sv dv/ctb/ctb_track_checker.sv formal/ctb/ctb_dl_noloss.sv \
                dv/ctb/tb_ctb_props.sv
-CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
+# The buffer benches run for about a minute in all, so unlike the other unit
+# benches they stay optimized. At -O1 the DL bench builds in 123 CPU-s against
+# 169 at -O2 and runs in 43 s against 41.
+CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
 CTB_SEED    ?= 1
 CTB_BENCHES := dl ul props
 

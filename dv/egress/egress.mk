@@ -5,7 +5,7 @@ EGRESS_RTL    := rtl/mfh_pkg.sv rtl/mfh_egress.sv
 EGRESS_INC    := rtl/mfh_assert.svh
 EGRESS_TB     := $(UNIT_RESULT_PKG) dv/egress/tb_egress.sv
 EGRESS_SEED   ?= 1
-EGRESS_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
+EGRESS_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl $(UNIT_CFLAGS)
 
 .PHONY: test-egress
 

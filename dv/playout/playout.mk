@@ -5,7 +5,7 @@ PLAYOUT_RTL    := rtl/mfh_pkg.sv rtl/mfh_playout.sv
 PLAYOUT_INC    := rtl/mfh_assert.svh
 PLAYOUT_TB     := $(UNIT_RESULT_PKG) dv/playout/tb_playout.sv formal/playout/playout_checker.sv formal/playout/playout_bind.sv
 PLAYOUT_SEED   ?= 1
-PLAYOUT_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O2
+PLAYOUT_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl $(UNIT_CFLAGS)
 
 .PHONY: test-playout
 

@@ -5,12 +5,8 @@ TIMEBASE_RTL    := rtl/mfh_pkg.sv rtl/mfh_tb_div.sv rtl/mfh_tb_track.sv rtl/mfh_
                    rtl/mfh_timebase.sv
 REGS_RTL        := rtl/mfh_pkg.sv rtl/mfh_cfg_check.sv rtl/mfh_counters.sv rtl/mfh_regs.sv
 TIMEBASE_VFLAGS := --assert -O2 --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique -Wno-lint -Wno-style -Irtl \
-                   -CFLAGS -O2
-
-# The register bench inlines its APB tasks into about 8 MB of C++, which takes
-# minutes to optimize and well under a second to run unoptimized, so it is
-# compiled at -O0.
-REGS_VFLAGS     := $(TIMEBASE_VFLAGS) -CFLAGS -O0
+                   $(UNIT_CFLAGS)
+REGS_VFLAGS     := $(TIMEBASE_VFLAGS)
 
 .PHONY: test-timebase
 

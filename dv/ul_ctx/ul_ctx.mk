@@ -9,7 +9,7 @@ UL_CTX_TB     := $(UNIT_RESULT_PKG) dv/ul_ctx/tb_ul_ctx.sv
 UL_CTX_DEPS   := $(UL_CTX_RTL) $(UL_CTX_TB) dv/ul_ctx/tests_ul_ctx.svh rtl/mfh_assert.svh \
                  dv/ul_ctx/ul_ctx.mk
 UL_CTX_VFLAGS := --assert --timescale 1ns/1ps -O2 -Wno-fatal --x-assign unique --x-initial unique \
-                 -Irtl -Idv/ul_ctx -CFLAGS -O2
+                 -Irtl -Idv/ul_ctx $(UNIT_CFLAGS)
 
 .PHONY: test-ul-ctx
 

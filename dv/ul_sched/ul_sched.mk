@@ -7,7 +7,7 @@ UL_SCHED_INC    := rtl/mfh_assert.svh
 UL_SCHED_TB     := $(UNIT_RESULT_PKG) dv/ul_sched/tb_ul_sched.sv
 UL_SCHED_TESTS  := dv/ul_sched/tests_ul_sched.svh
 UL_SCHED_SEED   ?= 1
-UL_SCHED_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl -Idv/ul_sched -CFLAGS -O2
+UL_SCHED_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl -Idv/ul_sched $(UNIT_CFLAGS)
 
 .PHONY: test-ul-sched
 
