@@ -29,7 +29,7 @@ def default_jobs():
     cores = int(os.environ.get("JOBS") or os.cpu_count())
     free = next(int(line.split()[1]) for line in Path("/proc/meminfo").read_text().splitlines()
                 if line.startswith("MemAvailable:"))
-    return max(1, min(cores // 2, free // (2 * 1024 * 1024)))
+    return max(1, min(cores, free // (2 * 1024 * 1024)))
 
 
 def table_rows(path):
@@ -209,7 +209,11 @@ def main():
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         bases = {target: pool.submit(baseline, target) for target in sorted({r["test"] for r in rows})}
-        jobs = [(row, pool.submit(mutant, row, bases[row["test"]])) for row in rows]
+        # Rows with an equivalence proof start first, because a survivor's proof runs
+        # after its full test run and would otherwise end the step on one core.
+        order = sorted(rows, key=lambda row: not (HERE / "equivalent" / f"{row['id']}.eqy").exists())
+        started = {row["id"]: pool.submit(mutant, row, bases[row["test"]]) for row in order}
+        jobs = [(row, started[row["id"]]) for row in rows]
         results = []
         for row, job in jobs:
             result, note = job.result()
