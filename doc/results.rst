@@ -1130,5 +1130,221 @@ on partitions cut at the matched registers, with ``mul_a`` and ``mul_start``
 left unmatched). ``run.py`` runs the proof for a survivor that has one and
 reports it as equivalent only when eqy passes.
 
-On two cores, in the run of ``.ci/run`` recorded in the README, ``make
-mutants`` took 2,421 s for the 36 rows, including the two eqy proofs.
+The times of ``make mutants`` on two cores are under CI run time below.
+
+CI run time
+-----------
+
+``.ci/run`` runs ``make lint``, ``make test``, ``make elab``, ``make
+mutants`` and ``make coverage`` one after another on ``JOBS`` jobs, and
+``make formal`` beside them on ``FORMAL_JOBS`` jobs (two unless set). Each
+step prints its wall time and the CPU seconds (user and system) of its
+processes. On a machine shared with layout runs the wall times vary by tens
+of percent between runs, so we compare runs by their CPU seconds.
+
+Most of the CPU time goes into compiling the Verilator models. Each bench is
+built once, by ``make test``. ``make coverage`` only merges the coverage
+files that ``make test`` left, ``make elab`` and ``make lint`` compile no
+model, and ``make mutants`` starts every row from the build of ``make
+test``, so a row rebuilds only the benches that read its mutated file. All
+builds share one compiler cache. Within a rebuilt bench, a fault that leaves
+the generated headers as they were recompiles only the model files that
+change (verilated with and without m05, 2 of the 23 files of the DL buffer
+bench differ). A fault that changes a generated header recompiles the whole
+bench, because every model file includes the precompiled header that holds
+it.
+
+For a machine with two cores we changed how the benches are built and how
+the mutant rows are scheduled. Nothing was removed: every test, seed, cycle
+count, mutant row, proof and cover point is as before, and the Verilator
+options that the tests depend on (``--x-assign unique``, ``--x-initial
+unique``, ``--assert``, ``--coverage-line``) are unchanged.
+
+- The unit benches other than the buffer's are compiled at ``-O0``
+  (``UNIT_CFLAGS`` in ``dv/common/common.mk``). Their builds took 115 to 290
+  CPU-s before, and their runs 4 s at most.
+- The three buffer benches are compiled at ``-O1``, because they run for
+  about 80 s in all. The DL bench runs as fast at ``-O1`` as at ``-O2``.
+- The top-level bench keeps Verilator's default (``-Os`` for the model code,
+  ``-O0`` for the code that runs once at start), because its 80 tests run for
+  many minutes in all. Other levels were not measured for it.
+- ``dv/mutants/run.py`` runs as many rows at once as there are jobs (at most
+  one row per 2 GB of free memory), each with ``make -j2``, where it used to
+  run one row per two cores. The verilation, link, bench run and eqy proof of a
+  row are single-threaded, so one row left a core idle through them.
+- eqy runs its partitions on as many jobs as there are rows, two on two
+  cores, where it used to run them one at a time. The proof of m29 has 300
+  partitions, each a SymbiYosys run of its own, and that of m33 has 620, each
+  a Yosys ``sat`` run. Both stay complete proofs with the same strategies.
+- The rows that may end in an eqy proof (m29 and m33) start first, so that a
+  proof does not end the step alone on one core.
+- ``.ci/run`` prints the CPU seconds of each step, counted in a subshell of
+  its own, and of the whole run.
+
+The builds and runs below were measured on two cores of the shared machine
+(``taskset -c 2,3``), with the compiler cache disabled, as the user and
+system seconds of ``make -j2 <bench binary>`` and of ``make <bench log>``.
+
+.. list-table:: Unit bench builds and runs, CPU-s
+   :header-rows: 1
+
+   * - bench
+     - flags before
+     - build before
+     - run before
+     - flags now
+     - build now
+     - run now
+   * - timebase
+     - ``-O2``
+     - 272
+     - 4.3
+     - ``-O0``
+     - 80
+     - 36.5
+   * - registers
+     - ``-O0``
+     - 153
+     - 3.9
+     - ``-O0``
+     - 128
+     - 3.5
+   * - buffer, DL
+     - ``-O2``
+     - 169
+     - 41.2
+     - ``-O1``
+     - 131
+     - 41.2
+   * - buffer, UL
+     - ``-O2``
+     - 135
+     - 24.7
+     - ``-O1``
+     - 115
+     - 29.3
+   * - buffer, ``ctb_props``
+     - ``-O2``
+     - 122
+     - 11.2
+     - ``-O1``
+     - 79
+     - 8.8
+   * - ingress and section table
+     - ``-Os``
+     - 196
+     - 0.6
+     - ``-O0``
+     - 97
+     - 3.5
+   * - play-out
+     - ``-O2``
+     - 122
+     - 0.1
+     - ``-O0``
+     - 47
+     - 0.3
+   * - UL contexts and intake
+     - ``-O2``
+     - 209
+     - 1.1
+     - ``-O0``
+     - 72
+     - 12.8
+   * - UL scheduler and pacer
+     - ``-O2``
+     - 290
+     - 0.5
+     - ``-O0``
+     - 93
+     - 4.2
+   * - egress
+     - ``-O2``
+     - 115
+     - 1.0
+     - ``-O0``
+     - 57
+     - 9.8
+   * - all unit benches
+     -
+     - 1,784
+     - 88.7
+     -
+     - 898
+     - 149.9
+
+The registers bench was already at ``-O0``, so its two builds differ by the
+load of the machine only. The top-level bench took 350 CPU-s to build. The
+timebase bench at ``-O1`` built in 153 CPU-s and ran in 7.5 s. The DL
+buffer bench at ``-O0`` built in 78 CPU-s, but its run had passed only 7 of
+its 10 tests after 110 CPU-s, when we stopped it, against 41 s for all ten at
+``-O2``.
+
+We ran ``.ci/run`` on a clean clone of the tree with an empty HOME,
+``JOBS=2`` and ``taskset -c 2,3``. The run passed. Its two cores were shared
+with other jobs, at a load average of 7 to 10 on the four-core machine, so
+its wall times are longer than two idle cores would give. The run before
+these changes had two cores that no other process used, and printed no CPU
+seconds.
+
+.. list-table:: ``.ci/run``, two cores, ``JOBS=2``
+   :header-rows: 1
+
+   * - step
+     - wall time now
+     - CPU-s now
+     - wall time before
+   * - ``make lint``
+     - 20 s
+     - 9
+     - 16 s
+   * - ``make test``, 265 passed
+     - 1,710 s
+     - 1,858
+     - 1,703 s
+   * - ``make elab``
+     - 11 s
+     - 8
+     - 10 s
+   * - ``make mutants``, 33 killed, 2 equivalent, 1 waived
+     - 1,344 s
+     - 2,259
+     - 2,421 s
+   * - ``make coverage``, 99.4% of lines, 98.4% of branches, 108 of 108
+       cover points
+     - 4 s
+     - 3
+     - not recorded
+   * - ``make formal`` beside the steps above, 12 proofs passed
+     - 816 s
+     - 508
+     - 592 s
+   * - whole run
+     - 3,089 s (51 min 29 s)
+     - 4,645
+     - 4,154 s (69 min 14 s)
+
+In this run ``.ci/run`` still counted the CPU seconds of each step in the
+main shell, and it printed 2,366 CPU-s for ``make test``, which included the
+508 CPU-s of ``make formal`` because the formal job ended during the test
+step. The table gives the difference. Each step has been counted in a
+subshell of its own since.
+
+Of the CPU seconds of ``make test``, the unit bench builds take about 900
+(table above), the top-level bench build 350, and the 80 top-level tests 526
+by Verilator's own count (``top_normal_cp`` is the longest at 30 s). In ``make
+mutants`` the eqy proof of m29 took 317 CPU-s and 337 s by eqy's own count,
+and that of m33 54 CPU-s and 59 s.
+
+Some of the time that is left could still be cut, and we have not measured
+these:
+
+- A mutant row still runs every bench of its test target. In ``test-ctb``
+  the DL and UL benches are built side by side, and m01 and m02 are killed
+  by the UL bench, m03 and m04 by the DL bench. A committed hint naming the
+  bench that killed each row last time, run first, would save a build for
+  such rows. Within one bench the tests run in a fixed order, so a hint can
+  pick only the bench.
+- A row whose fault changes a generated header recompiles its whole bench
+  (above).
+- The top-level bench was built only at Verilator's default levels.

@@ -100,7 +100,10 @@ The interface is specified in `doc/interface.rst`.
 
 The test command is `make lint test elab mutants coverage formal`, which is what
 CI runs through `.ci/run`. Builds and test runs go side by side on `JOBS` jobs,
-the core count unless it is set (`make test JOBS=2`).
+the core count unless it is set (`make test JOBS=2`). `.ci/run` prints the wall
+time and the CPU seconds of every step. The unit benches are compiled at `-O0`
+and the buffer benches at `-O1`, because their C++ builds cost far more CPU
+time than their runs (`doc/results.rst`, CI run time).
 
 | target | what it does |
 |---|---|
@@ -144,7 +147,7 @@ Debian packages it needs.
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun in this release) | make model |
 | lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.4% of 2,338 lines, 98.4% of 680 branches, 108 of 108 cover points | make coverage |
 | planted one-line faults caught (36 rows) | all, at most two waived | 33 killed, 2 proved equivalent (eqy), 1 waived as unreachable | make mutants |
-| `.ci/run` on 2 cores, clean clone, empty HOME | far inside 120 minutes, aim 30 | 69 min 14 s, passed (see known issues) | .ci/run |
+| `.ci/run` on 2 cores, clean clone, empty HOME | far inside 120 minutes, aim 30 | 51 min 29 s and 4,645 CPU-s, passed, on two cores shared with other jobs (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -214,13 +217,15 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
-- `.ci/run` took 69 min 14 s on two cores of an otherwise loaded 8-core
-  machine (`taskset` to two cores that no other process used, `JOBS=2`, a
-  clean clone and an empty HOME), which misses the aim of 30 minutes and the
-  bound of 60. `make test` took 1,703 s with `make formal` (592 s) running
-  beside it on the same two cores, and `make mutants` took 2,421 s, of which
-  the two eqy proofs are single-threaded. On the 8-core machine CI uses every
-  core.
+- `.ci/run` took 51 min 29 s on two cores (`taskset -c 2,3`, `JOBS=2`, a
+  clean clone and an empty HOME), inside the bound of 60 minutes but not the
+  aim of 30. The two cores were shared with other jobs at a load average of 7
+  to 10 on the four-core machine, so the time on two idle cores was not
+  measured. The run took 4,645 CPU-s, which two cores cannot finish in 30
+  minutes: `make test` 1,858, `make mutants` 2,259 and `make formal` 508
+  (`doc/results.rst`, CI run time). A mutant row still builds and runs every
+  bench of its test target, and a fault that changes a generated header
+  recompiles its whole bench.
 - The gate-level run is zero-delay on the netlist of `make synth-units`,
   before placement, with no clock tree, hold buffers or SDF timing. It runs
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
