@@ -7,8 +7,7 @@ CTB_TB      := $(UNIT_RESULT_PKG) dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv $(CTB_TRA
 CTB_PROPS   := formal/ctb/ctb_addr_props.sv dv/ctb/ctb_track_checker.sv formal/ctb/ctb_dl_noloss.sv \
                dv/ctb/tb_ctb_props.sv
 # The buffer benches run for about a minute in all, so unlike the other unit
-# benches they stay optimized. At -O1 the DL bench builds in 123 CPU-s against
-# 169 at -O2 and runs in 43 s against 41.
+# benches they stay optimized, at -O1, which builds faster than -O2 and runs as fast.
 CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
 CTB_SEED    ?= 1
 CTB_BENCHES := dl ul props
