@@ -1330,6 +1330,11 @@ main shell, and it printed 2,366 CPU-s for ``make test``, which included the
 step. The table gives the difference. Each step has been counted in a
 subshell of its own since.
 
+A second run of the same kind, after that change, also passed (2 equivalent, 33 killed, 1 waived in
+``make mutants``). It took 3,058 s (50 min 58 s) and 4,713 CPU-s in all, of which
+``make lint`` took 10, ``make test`` 1,942, ``make elab`` 6, ``make mutants``
+2,216, ``make coverage`` 3 and ``make formal`` 532.
+
 Of the CPU seconds of ``make test``, the unit bench builds take about 900
 (table above), the top-level bench build 350, and the 80 top-level tests 526
 by Verilator's own count (``top_normal_cp`` is the longest at 30 s). In ``make
