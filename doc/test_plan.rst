@@ -413,6 +413,28 @@ counterexamples.
        before a cleared ``ENABLE``. The test checks its own count of every
        outcome and of ``DL_UNDERRUN`` after each abandon. Passes.
      - abandon within 8 cycles of a first beat
+   * - ``top_abandon_at_refusal``
+     - A changeover from 152-PRB to 8-PRB symbols whose prefetch lead is
+       chosen so that the prefetch of the first short symbol falls exactly on
+       the last beat of the long one, where the play-out rule refuses it. The
+       abandon cycle is placed on that last beat and one cycle after it, each
+       by a cleared ``ENABLE`` and by a time step. On the last beat the beat
+       must carry ``pre_last_o`` and ``pre_abort_o``, ``ABANDONED`` rise by 2
+       and ``DL_PLAYED`` by 0. One cycle later the symbol plays whole,
+       ``ABANDONED`` rises by 1 and ``DL_PLAYED`` by 1. The refused symbol
+       holds a section without data, which ``DL_MISSING`` must never count.
+       The test checks the precoder sidebands of every cycle from the play-out
+       instant to 300 cycles after the abandon, and adds the symbols a step
+       skips to its expected ``ABANDONED``. Passes.
+     - play-out rule and abandon in one cycle
+   * - ``top_abandon_before_instant``
+     - Abandon cycles one and two cycles before a prefetch and before a
+       play-out instant, by cleared ``ENABLE`` and by time steps, with a
+       section of the symbol left without data. The symbol must count once
+       in ``ABANDONED``, never in ``DL_PLAYED``, and in ``DL_MISSING`` only
+       when its prefetch came before the abandon. No beat may leave from 40
+       cycles before the prefetch to 300 cycles after the abandon. Passes.
+     - abandon just before an instant
 
    * - ``top_ul_full_mtu9000``, ``top_ul_full_mtu1500``
      - A full UL symbol, 16 layers by 275 PRBs, at ``PACER_RATE`` 625 with
@@ -667,8 +689,9 @@ master, the bench fails the test if the request misses it.
        ``top_step_receive``
      -
    * - abandon in the cycle of a symbol's last precoder beat
-     - ``top_stop_during_playout``
-     - by a stop and by a time step
+     - ``top_stop_during_playout``, ``top_abandon_at_refusal``
+     - by a stop and by a time step. ``top_abandon_at_refusal`` also has
+       the next symbol's prefetch, refused by the play-out rule, in that cycle
    * - ENABLE cleared during a play-out
      - ``top_stop_during_playout``
      -

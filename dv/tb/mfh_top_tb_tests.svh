@@ -1659,6 +1659,250 @@ task t_abandon_near_first_beat();
   read_counters();
 endtask
 
+// PRECODER WATCH
+// Precoder port of every cycle from c0 to c1, sampled mid-cycle
+cyc_rec_t watched[$];
+int watch_from;
+
+task watch_precoder(int c0, int c1);
+  watched.delete();
+  watch_from = c0;
+  if (vif.cyc > c0) bench_error($sformatf("precoder watch from cycle %0d asked in %0d", c0, vif.cyc));
+  for (int c = c0; c <= c1; c++) begin
+    cyc_rec_t r;
+    wait_cycle(c);
+    r = '0;
+    r.pre_valid = vif.pre_valid_o;
+    r.pre_first = vif.pre_first_o;
+    r.pre_last = vif.pre_last_o;
+    r.pre_abort = vif.pre_abort_o;
+    r.pre_symbol = vif.pre_symbol_o;
+    watched.push_back(r);
+  end
+endtask
+
+// Compares the sidebands of one watched cycle, symbol only with a beat
+function void expect_precoder(string probe, int c, bit valid, bit first, bit last, bit abort,
+                              int unsigned label);
+  cyc_rec_t r;
+  if (c < watch_from || c >= watch_from + watched.size()) begin
+    bench_error($sformatf("%s: cycle %0d was not watched", probe, c));
+    return;
+  end
+  r = watched[c-watch_from];
+  if (r.pre_valid !== valid || (valid && (r.pre_first !== first || r.pre_last !== last ||
+      r.pre_abort !== abort || r.pre_symbol !== SYM_W'(label))))
+    bench_error($sformatf(
+                "%s: cycle %0d precoder v%0b f%0b l%0b a%0b sym %0d, expected v%0b f%0b l%0b a%0b sym %0d",
+                probe, c, r.pre_valid, r.pre_first, r.pre_last, r.pre_abort, r.pre_symbol,
+                valid, first, last, abort, label));
+endfunction
+
+// Symbols before m whose window opens at or after t_ns, which a step to
+// t_ns skips and counts
+function int skipped_before(tb_sym m, longint unsigned t_ns);
+  tb_sym s;
+  int n;
+  n = 0;
+  s = sym_before(m);
+  while (s.w_ns >= t_ns) begin
+    n++;
+    s = sym_before(s);
+  end
+  return n;
+endfunction
+
+// Abandon on the last beat of a 152-PRB symbol whose successor the play-out
+// rule refuses in that same cycle, and one cycle after it, by stops and by
+// time steps
+task t_abandon_at_refusal();
+  tb_cfg c_long, c_guard;
+  tb_sym n0, n1, m;
+  int k, cp, lb, a, end_cycle, skipped;
+  int abandoned, played, missing;
+  logic [31:0] v;
+  string probe;
+  c_long = small_cfg(152, 1);
+  c_long.set_even(6000);
+  c_long.w[W_PREFETCH_LEAD] = 300;
+  c_long.w[W_RX_LATE] = 800;
+  c_long.w[W_RX_EARLY] = 1800;
+  k = int'(c_long.k_res());
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+  expect_rules = 3'b001;
+
+  for (int n = 0; n < 4; n++) begin
+    bit by_step;
+    int after_last;
+    by_step = (n >= 2);
+    after_last = n % 2;
+    commit_ok(c_long);
+    enable_schedule();
+    wait_cycles(ALIGN_CYCLES + 200);
+
+    // short symbols whose prefetch lands exactly on the last long beat
+    c_guard = null;
+    for (int lead = 280; lead <= 330 && c_guard == null; lead++) begin
+      tb_cfg g;
+      g = c_long.copy();
+      g.set_carrier(8, 1);
+      g.w[W_PREFETCH_LEAD] = 32'(lead);
+      n0 = sym(enable_q + 1, 13, c_long);
+      n1 = sym(enable_q + 2, 0, g);
+      if (cycle_at(n1.f_ns) == cycle_at(n0.p_ns) + k - 1 && g.check_code(c_long) == 0) c_guard = g;
+    end
+    if (c_guard == null) begin
+      bench_error("no prefetch lead puts the prefetch on the last beat");
+      return;
+    end
+    commit_ok(c_guard);
+    n0 = sym(last_applied_slot - 1, 13, c_long);
+    n1 = sym(last_applied_slot, 0, c_guard);
+    cp = cycle_at(n0.p_ns);
+    lb = cp + k - 1;
+    a = lb + after_last;
+    probe = $sformatf("%s abandon at Lb + %0d", by_step ? "step" : "stop", after_last);
+    if (last_applied_slot <= enable_q || cycle_at(n0.w_ns) < vif.cyc + 8)
+      bench_error($sformatf("%s: new set applies from slot %0d, too early", probe,
+                            last_applied_slot));
+    if (cycle_at(n1.f_ns) != lb)
+      bench_error($sformatf("%s: prefetch of symbol %0d in cycle %0d, last beat in %0d", probe,
+                            n1.label, cycle_at(n1.f_ns), lb));
+    $display("INFO %s %s: symbol %0d plays from cycle %0d to %0d, symbol %0d prefetch lead %0d",
+             test_name, probe, n0.label, cp, lb, n1.label, c_guard.lead());
+
+    // data for the long symbol, a section without data for the short one
+    wait_cycle(cycle_at(n0.w_ns) - 4);
+    send_symbol(n0);
+    send(cplane(2, 0, n1.label, 1, 0, 8, next_seq(2, 0)), cycle_at(n1.w_ns) + 1);
+
+    fork
+      watch_precoder(cp - 4, a + 300);
+      begin
+        wait_cycle(cp + 100);
+        reg_read(A_COUNTER + 4 * C_ABANDONED, v);
+        abandoned = int'(v);
+        reg_read(A_COUNTER + 4 * C_DL_PLAYED, v);
+        played = int'(v);
+        reg_read(A_COUNTER + 4 * C_DL_MISSING, v);
+        missing = int'(v);
+        if (by_step) begin
+          m = sym(n1.q + 3, 2, c_guard);
+          wait_cycle(a - int'(TIME_LATENCY) - 2);
+          timeline_step(a - int'(TIME_LATENCY), m.w_ns - HOLDOFF_NS - 2);
+          skipped = skipped_before(m, m.w_ns - HOLDOFF_NS - 2);
+          end_cycle = cycle_at(m.w_ns) + 100;
+        end else begin
+          stop_schedule_at(a);
+          skipped = 0;
+          end_cycle = a + 300;
+        end
+      end
+    join
+
+    // one beat per cycle up to the last or aborted one, nothing after it
+    for (int c = cp - 4; c <= a + 300; c++) begin
+      bit beat;
+      beat = (c >= cp && c <= lb && c <= a);
+      expect_precoder(probe, c, beat, c == cp, c == lb || c == a, c == a, n0.label);
+    end
+
+    wait_cycle(end_cycle);
+    expect_counter(C_ABANDONED, abandoned + (after_last == 0 ? 2 : 1) + skipped);
+    expect_counter(C_DL_PLAYED, played + after_last);
+    expect_counter(C_DL_MISSING, missing);
+    read_counters();
+    if (by_step) stop_schedule_at(vif.cyc + 10);
+    wait_cycles(3400);
+  end
+endtask
+
+// Abandons one and two cycles before a prefetch and before a play-out
+// instant, by stops and by time steps
+task t_abandon_before_instant();
+  tb_cfg c;
+  tb_sym s, t, u, m;
+  int cf, cp, a, end_cycle, skipped;
+  int abandoned, played, missing;
+  bit running_now;
+  logic [31:0] v;
+  string probe;
+  // probe: instant (0 prefetch, 1 play-out), cycles before it, by a time step
+  bit at_playout[8] = '{0, 0, 1, 1, 0, 0, 1, 1};
+  int ahead[8] = '{1, 2, 1, 2, 1, 2, 1, 2};
+  bit by_step[8] = '{0, 0, 0, 0, 1, 1, 1, 1};
+  c = small_cfg(8, 4);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+  commit_ok(c);
+  running_now = 0;
+
+  foreach (ahead[n]) begin
+    if (!running_now) begin
+      enable_schedule();
+      s = sym(enable_q, enable_i);
+      running_now = 1;
+    end
+    t  = sym_after(s);
+    cf = cycle_at(t.f_ns);
+    cp = cycle_at(t.p_ns);
+    a  = (at_playout[n] ? cp : cf) - ahead[n];
+    probe = $sformatf("%s abandon at %s - %0d", by_step[n] ? "step" : "stop",
+                      at_playout[n] ? "P" : "F", ahead[n]);
+
+    // whole symbols, and a section of t that stays without data
+    u = s;
+    run_symbols(u, 2);
+    send(cplane(2, 0, t.label, 1, 0, 8, next_seq(2, 0)), vif.cyc);
+
+    fork
+      watch_precoder(cf - 40, a + 300);
+      begin
+        wait_cycle(cf - 200);
+        reg_read(A_COUNTER + 4 * C_ABANDONED, v);
+        abandoned = int'(v);
+        reg_read(A_COUNTER + 4 * C_DL_PLAYED, v);
+        played = int'(v);
+        reg_read(A_COUNTER + 4 * C_DL_MISSING, v);
+        missing = int'(v);
+        if (by_step[n]) begin
+          m = sym(t.q + 5, n % 14);
+          wait_cycle(a - int'(TIME_LATENCY) - 2);
+          timeline_step(a - int'(TIME_LATENCY), m.w_ns - HOLDOFF_NS - 2);
+          skipped = skipped_before(m, m.w_ns - HOLDOFF_NS - 2);
+          end_cycle = cycle_at(m.w_ns) + 100;
+        end else begin
+          stop_schedule_at(a);
+          skipped = 0;
+          end_cycle = a + 300;
+        end
+      end
+    join
+    $display("INFO %s %s: symbol %0d, prefetch %0d, play-out %0d, abandon %0d", test_name, probe,
+             t.label, cf, cp, a);
+
+    for (int x = cf - 40; x <= a + 300; x++) expect_precoder(probe, x, 0, 0, 0, 0, 0);
+
+    wait_cycle(end_cycle);
+    expect_counter(C_ABANDONED, abandoned + 1 + skipped);
+    expect_counter(C_DL_PLAYED, played);
+    expect_counter(C_DL_MISSING, missing + (at_playout[n] ? 1 : 0));
+    read_counters();
+    if (by_step[n]) begin
+      s = sym_after(m);
+    end else begin
+      running_now = 0;
+      wait_cycles(3400);
+    end
+  end
+  run_symbols(s, 2);
+  wait_played(s);
+  read_counters();
+endtask
+
 task add_dl_cover_names();
   string names[] = '{
       "slot_left_during_lookup",
@@ -1711,6 +1955,8 @@ task run_test(string name);
     "top_stop_during_playout": t_stop_during_playout();
     "top_frames_while_aligning": t_frames_while_aligning();
     "top_abandon_near_first_beat": t_abandon_near_first_beat();
+    "top_abandon_at_refusal": t_abandon_at_refusal();
+    "top_abandon_before_instant": t_abandon_before_instant();
     default: run_ul_test(name);
   endcase
 endtask
