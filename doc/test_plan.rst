@@ -869,6 +869,14 @@ The UL tests leave out these cases:
 At the top level we also leave out counter saturation (2^32 events), which
 the register unit tests cover.
 
+The abandons around a refused prefetch are landed only in
+``top_abandon_at_refusal``, on one changeover from one-layer 152-PRB to
+one-layer 8-PRB symbols. It puts the abandon on the refused prefetch and one
+cycle after it, not one cycle before it. Whether a prefetch started before an
+abandon is seen at the ports only through ``DL_MISSING`` and the precoder
+port, so ``top_abandon_before_instant`` gives each symbol a section without
+data.
+
 Unit benches
 ------------
 
