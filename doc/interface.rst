@@ -1201,6 +1201,9 @@ Concurrent requests
    * - ENABLE cleared during a play-out
      - the beat of the abandon cycle ``w + 2`` is the last, with
        ``pre_abort_o``
+   * - abandon in the cycle of a prefetch that the play-out rule refuses
+     - the refusal is not made, and the symbol counts once in
+       ``ABANDONED``, with the slot the abandon takes
    * - frame during the 256 alignment cycles after an enable or a time step
      - early, whatever its symbol
    * - ENABLE cleared and COMMIT set in one write

@@ -692,6 +692,10 @@ master, the bench fails the test if the request misses it.
      - ``top_stop_during_playout``, ``top_abandon_at_refusal``
      - by a stop and by a time step. ``top_abandon_at_refusal`` also has
        the next symbol's prefetch, refused by the play-out rule, in that cycle
+   * - abandon in the cycle of a prefetch that the play-out rule refuses
+     - ``top_abandon_at_refusal``
+     - by a stop and by a time step, with the refused prefetch on the last
+       beat of the symbol before
    * - ENABLE cleared during a play-out
      - ``top_stop_during_playout``
      -
