@@ -9,7 +9,10 @@ in the interface specification. Rows A1 to A9 come from the first round and
 rows B1 to B6 from a second round on the plan, and rows C1 to C9 from a review of the uplink plan and its specification.
 Rows C10 and C11 were found later, when a register changeover and a time
 step were worked through the RTL of the UL contexts, and were not reviewed
-by a separate round.
+by a separate round. Rows D1 to D4 come from a review of the downlink change that
+registers the play-out's requests, announces the prefetch and play-out
+events two cycles ahead and moves the stop out of the timebase. That review
+worked the plan and the specification without the RTL.
 
 The last column names the test or run that covers the case. Tests named
 ``top_*`` are top-level tests in ``dv/tb``, tests named ``playout_*`` are unit
@@ -247,3 +250,41 @@ whose checker also runs in ``make test-playout`` and ``make test-top``, and
      - Those sections count in ``UL_LATE``, one context per cycle after the
        abandon.
      - ``ul_ctx_abandon_counts_late``, ``ul_ctx_abandon_mid_fill``
+   * - D1
+     - The next symbol's prefetch falls on the last beat of the symbol
+       playing and the play-out rule refuses it, and an abandon comes in
+       that cycle or the next. The plan registers the refusal a cycle before
+       the release it defers, so the next symbol could be counted in
+       ``ABANDONED`` by the refusal and again by the ring's abandon.
+     - medium
+     - None needed. The test shows the symbol counted once, with the beat
+       of ``A = Lb`` sent as last with abort. The outcome is now a row of
+       the concurrent-request table.
+     - ``top_abandon_at_refusal``
+   * - D2
+     - The unit interface tables used "abandon cycle" for the cycle in
+       which ``ev_abandon`` is seen, one cycle before the abandon cycle
+       ``A`` of the specification, so a reader could mask the play-out's
+       start a cycle late and count ``DL_MISSING`` for a stop at ``F``.
+     - low
+     - The tables say "while ``ev_abandon`` is seen" and define it.
+     - ``top_stop_during_playout``, ``top_abandon_before_instant``
+   * - D3
+     - The play-out's inputs in the unit interface tables left out
+       ``ev_abandon``. Taken from the timebase's own register, without the
+       stop, a stop two cycles before the last beat would send that beat
+       without ``pre_abort_o``.
+     - low
+     - The table lists ``ev_abandon`` as ``mfh_top`` raises it.
+     - ``top_stop_during_playout``
+   * - D4
+     - The stop clears the window events only in the cycle after the
+       ENABLE write. That holds only if the timebase empties every event and
+       announcement register when it sees ENABLE low, otherwise a window
+       could open after the stop and hold a slot until the next step.
+     - high if it did not hold
+     - The timebase flushes its trackers in that cycle, and the assertion
+       ``EventStopped`` fails on any event valid while the timebase is not
+       running.
+     - ``EventStopped`` in ``make test-timebase`` and ``make test-top``,
+       ``top_abandon_before_instant``
