@@ -170,69 +170,69 @@ carrier.
      - flops
      - largest flop array (bits)
    * - ``mfh_ctb`` (``u_dl_ctb``)
-     - 44,417
-     - 5,529.6
+     - 44,841
+     - 5,560.3
      - 5,153
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_ctb`` (``u_ul_ctb``)
-     - 37,757
-     - 4,875.1
+     - 38,014
+     - 4,888.0
      - 5,118
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_timebase`` (``u_timebase``)
-     - 37,731
-     - 4,912.9
-     - 5,015
+     - 37,831
+     - 4,906.6
+     - 5,016
      - ``ring_instant_q``, 2,560
    * - ``mfh_ingress`` (``u_ingress``)
-     - 9,772
-     - 2,172.6
+     - 9,686
+     - 2,168.7
      - 4,499
      - ``beat_data_q``, 2,076
    * - ``mfh_sect_table`` (``u_sect_table``)
-     - 25,746
-     - 3,381.2
+     - 26,313
+     - 3,362.2
      - 3,833
      - ``received_q``, 1,728
    * - ``mfh_playout`` (``u_playout``)
-     - 3,137
-     - 459.0
-     - 629
+     - 3,483
+     - 505.4
+     - 682
      - ``pre_data_q``, 512
    * - ``mfh_regs`` (``u_regs``)
-     - 33,980
-     - 4,323.7
-     - 4,105
+     - 40,549
+     - 5,049.7
+     - 4,346
      - ``shadow_q``, 1,316
    * - ``mfh_ul_ctx`` (``u_ul_ctx``)
-     - 12,480
-     - 1,812.0
-     - 2,251
+     - 13,485
+     - 1,979.9
+     - 2,519
      - ``u_intake.beat_data_q``, 512
    * - ``mfh_ul_sched`` (``u_ul_sched``)
-     - 35,718
-     - 4,114.1
-     - 2,361
+     - 35,522
+     - 4,156.9
+     - 2,420
      - ``progress_q``, 576
    * - ``mfh_pacer`` (``u_pacer``)
-     - 779
-     - 89.1
-     - 18
-     - ``bucket_q``, 18
+     - 895
+     - 107.1
+     - 36
+     - ``kept_q``, 18
    * - ``mfh_egress`` (``u_egress``)
-     - 16,327
-     - 2,348.6
-     - 3,263
+     - 17,318
+     - 2,385.7
+     - 3,141
      - ``out_data_q``, 1,536
    * - ``mfh_top`` own logic
-     - 62
+     - 64
      - 7.2
      - 2
      - ``u_rst_sync.sync_q``, 2
    * - whole block
-     - 257,906
-     - 34,025.1
-     - 36,247
+     - 268,001
+     - 35,077.9
+     - 36,765
      - largest above
 
 Every unit keeps its largest flop array under 4,096 bits. The widest is the
@@ -488,7 +488,7 @@ Layout
 
 ``make pnr`` lays the block out unit by unit at ``MAX_PRB_P = 64``, from the
 same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``. The whole
-block has 257,906 cells at 64 PRBs (``make synth-units``), because only the
+block has 268,001 cells at 64 PRBs (``make synth-units``), because only the
 macros shrink with the carrier, and a layout is held to 40,000 cells. Every
 instance in ``PNR_UNITS`` (``syn/syn.mk``) is laid out alone as its own top,
 with the parameters it has in ``mfh_top``, in a work folder of its own
@@ -500,11 +500,12 @@ slack at both corners with extracted parasitics. ``make synth-units`` fails
 when a unit of the block is in no layout unit, or when a unit laid out at
 the block's own size has 40,000 cells or more.
 
-The downlink buffer keeps 44,417 cells at 64 PRBs, because its bank
+The downlink buffer keeps 44,841 cells at 64 PRBs, because its bank
 multiplexers, pipeline registers and read buffer do not depend on the
 carrier. It is therefore laid out with ``LANES_P = 8`` (8 banks per slot and
-8 layers, 72 macros), where it has 21,855 cells (``make
-pnr-synth-u_dl_ctb``). The uplink buffer is the same module and is laid out
+8 layers, 72 macros), where it had 21,855 cells (``make
+pnr-synth-u_dl_ctb``, not run again since a change of the ring's
+allocation answer). The uplink buffer is the same module and is laid out
 with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
 
 .. list-table:: Layout units at 64 PRBs
@@ -517,47 +518,56 @@ with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
    * - ``u_dl_ctb``
      - ``mfh_ctb``, ``SLOTS = 3``, ``WRITE_ROWS = 1``, ``LANES_P = 8``
      - 21,855
-     - ``make pnr-synth-u_dl_ctb``
+     - ``make pnr-synth-u_dl_ctb``, before the last ring change
    * - ``u_ul_ctb``
      - ``mfh_ctb``, ``SLOTS = 2``, ``WRITE_ROWS = 0``
-     - 37,757
+     - 38,014
      - ``make synth-units``
    * - ``u_timebase``
      - ``mfh_timebase``
-     - 37,731
+     - 37,831
      - ``make synth-units``
    * - ``u_ingress``
      - ``mfh_ingress``
-     - 9,772
+     - 9,686
      - ``make synth-units``
    * - ``u_sect_table``
      - ``mfh_sect_table``
-     - 25,746
+     - 26,313
      - ``make synth-units``
    * - ``u_playout``
      - ``mfh_playout``
-     - 3,137
+     - 3,483
      - ``make synth-units``
    * - ``u_regs``
      - ``mfh_regs``
-     - 33,980
+     - 40,549
      - ``make synth-units``
    * - ``u_ul_ctx``
      - ``mfh_ul_ctx``
-     - 12,480
+     - 13,485
      - ``make synth-units``
    * - ``u_ul_sched``
      - ``mfh_ul_sched``
-     - 35,718
+     - 35,522
      - ``make synth-units``
    * - ``u_pacer``
      - ``mfh_pacer``
-     - 779
+     - 895
      - ``make synth-units``
    * - ``u_egress``
      - ``mfh_egress``
-     - 16,327
+     - 17,318
      - ``make synth-units``
+
+The registers have grown to 40,549 cells with the last changes to the
+configuration check and the counters, so ``make synth-units`` now fails on
+``u_regs`` and the unit is not laid out. Synthesized alone it has 40,402
+cells (``make pnr-synth-u_regs``), 19,781 of them in the configuration check
+(``u_check``) and 20,621 in the registers, counters and APB logic around
+it. Laying the two out as separate units needs the register
+block's synthesis with the check as a black box, which ``syn/syn.mk`` does
+not do yet.
 
 The top level's own logic (the reset synchronizer, the schedule stop, the
 DL allocation answer and the masking of the play-out's requests, a few
