@@ -1455,6 +1455,14 @@ A second run of the same kind, after that change, also passed (2 equivalent, 33 
 ``make lint`` took 10, ``make test`` 1,942, ``make elab`` 6, ``make mutants``
 2,216, ``make coverage`` 3 and ``make formal`` 532.
 
+The run of the release tree, with the registered play-out and two more
+top-level tests, passed in the same way (``taskset -c 2,3``, ``JOBS=2``) while
+layout and a gate-level run used the other two cores. It took 2,593 s
+(43 min 13 s) and 4,103 CPU-s in all: ``make lint`` 24 s and 10 CPU-s,
+``make test`` (267 passed) 1,594 s and 1,810, ``make elab`` 12 s and 5,
+``make mutants`` (32 killed, 3 equivalent, 1 waived) 959 s and 1,684,
+``make coverage`` 4 s and 4, and ``make formal`` beside them 752 s and 586.
+
 Of the CPU seconds of ``make test``, the unit bench builds take about 900
 (table above), the top-level bench build 350, and the 80 top-level tests 526
 by Verilator's own count (``top_normal_cp`` is the longest at 30 s). In ``make

@@ -1006,10 +1006,11 @@ unknown checks mean something only in the gate-level run.
      - result
      - time
    * - ``make gls``, ``gls_one_symbol`` on the 64-PRB netlist of the
-       release RTL (266,609 cells from ``make synth-units``)
-     - pass, control outputs known from the release of reset, 24 of 24
+       release RTL (268,001 cells from ``make synth-units``)
+     - pass, control outputs known from cycle 13, 5,927 cycles, 24 of 24
        precoder beats and 2 of 2 UL beats as expected
-     - 1,205 s, 52 s of it to build, on two cores of the shared machine
+     - 2,197 s, 89 s of it to build, on two cores shared with two layout
+       runs
    * - ``make gls-rtl``, the same bench on the RTL
      - pass
      - under 2 min with the Verilator build

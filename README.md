@@ -135,21 +135,21 @@ Debian packages it needs.
 | first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| unit and top-level tests | all pass | 265 passed, 0 failed (81 top-level, 184 unit) | make test |
+| unit and top-level tests | all pass | 267 passed, 0 failed (83 top-level, 184 unit) | make test |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
-| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 11 units | none finished (best stages below) | make pnr |
-| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 24 precoder beats, one UL frame and 21 counters as specified (on the RTL before the downlink paths were removed, not rerun since) | make gls |
+| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 11 units | 2 of 11 (`u_pacer`, `u_playout`), the others below | make pnr |
+| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,927 cycles, 24 precoder and 2 UL beats checked | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun in this release) | make model |
-| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.4% of 2,373 lines, 98.4% of 706 branches, 108 of 108 cover points | make coverage |
-| planted one-line faults caught (36 rows) | all, at most two waived | 32 killed, 3 proved equivalent (eqy), 1 waived as unreachable (play-out and timebase rows run again after the downlink changes, the others from the release run) | make mutants |
-| `.ci/run` on 2 cores, clean clone, empty HOME | far inside 120 minutes, aim 30 | 51 min 29 s and 4,645 CPU-s, passed, on two cores shared with other jobs (see known issues) | .ci/run |
+| lines and branches of rtl/ covered, and the test plan's cover points | 90%, all | 99.4% of 2,364 lines, 98.4% of 684 branches, 108 of 108 cover points | make coverage |
+| planted one-line faults caught (36 rows) | all, at most two waived | 32 killed, 3 proved equivalent (eqy), 1 waived as unreachable | make mutants |
+| `.ci/run` on 2 cores, clean clone, empty HOME | far inside 120 minutes, aim 30 | 43 min 13 s and 4,103 CPU-s, passed, on two cores of a loaded machine (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -158,27 +158,24 @@ The synthesis, path, layout, proof and mutant figures are in
 
 `make pnr` lays the block out unit by unit at `MAX_PRB_P = 64` from the same
 `syn/config.mk` and `syn/constraints.sdc`, because the whole block has about
-258,000 cells even at 64 PRBs. Each instance in `PNR_UNITS` (`syn/syn.mk`) is
+268,000 cells even at 64 PRBs. Each instance in `PNR_UNITS` (`syn/syn.mk`) is
 laid out alone in `build/pnr/<instance>`, the downlink buffer at the reduced
-size of 8 lanes, which brings it from 44,417 to 21,855 cells. The split and
+size of 8 lanes, which brings it from 44,841 to about 21,900 cells. The
+port delays of a unit laid out alone are referred to the clock at one of its
+own flops, because inside `mfh_top` its neighbours share one balanced clock
+tree. The split and
 the cell counts are in `doc/results.rst` (`make synth-units`).
 
 ## Known issues
 
-- `make pnr` has not completed for any unit, so the release criterion of a
-  routed layout with no router DRC violation and no negative setup or hold
-  slack at WC and BC is not met. The timebase reached detailed routing
-  (after global route: setup +860.2 ps, hold +0.2 ps), the downlink buffer at
-  8 lanes reached global route with hold closed (setup +314.4 ps, hold
-  +0.2 ps), and hold repair of the uplink buffer stopped at -400.7 ps in
-  clock tree synthesis. The other eight units have not been laid out. The
-  hold failures at the macro pins came from the floorplan and are fixed by a
-  5 um macro halo. Those of the uplink buffer come from the minimum input
-  delays, which a unit laid out alone takes from the ideal edge at its own
-  clock port while its flops are clocked up to 964 ps later. Referring them
-  to the unit's own clock insertion delay has not been made
-  (`doc/results.rst`, Layout). Timing of the whole block is therefore known
-  only from `make synth`, with ideal clocks and wires.
+- `make pnr` has completed for one unit of eleven, so the release criterion
+  of a routed layout with no router DRC violation and no negative setup or
+  hold slack at WC and BC is not met. LAYOUT_STATUS
+  The registers (`u_regs`) have grown to 40,549 cells, over the 40,000 of a
+  layout unit, so `make synth-units` fails and the unit is not laid out until
+  its configuration check is split off as a unit of its own. Timing of the
+  whole block is known only from `make synth`, with ideal clocks and wires
+  (`doc/results.rst`, Layout).
 - The specification lets the free of an expired UL context come up to four
   cycles (12.5 ns) late when several frees fall due together, which is more
   than the 10 ns margin of checks 9 and 14. A symbol whose window opens in
@@ -211,18 +208,18 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
-- `.ci/run` took 51 min 29 s on two cores (`taskset -c 2,3`, `JOBS=2`, a
+- `.ci/run` took 43 min 13 s on two cores (`taskset -c 2,3`, `JOBS=2`, a
   clean clone and an empty HOME), inside the bound of 60 minutes but not the
-  aim of 30. The two cores were shared with other jobs at a load average of 7
-  to 10 on the four-core machine, so the time on two idle cores was not
-  measured. The run took 4,645 CPU-s, which two cores cannot finish in 30
-  minutes: `make test` 1,858, `make mutants` 2,259 and `make formal` 508
-  (`doc/results.rst`, CI run time). A mutant row still builds and runs every
-  bench of its test target, and a fault that changes a generated header
-  recompiles its whole bench.
+  aim of 30. The other two cores of the machine ran layout and a gate-level
+  run at the same time, at a load average of about 8, so the time on two
+  idle cores was not measured. The run took 4,103 CPU-s, which two cores
+  cannot finish in 30 minutes: `make test` 1,810, `make mutants` 1,684 and
+  `make formal` 586 (`doc/results.rst`, CI run time). A mutant row still
+  builds and runs every bench of its test target, and a fault that changes a
+  generated header recompiles its whole bench.
 - The gate-level run is zero-delay on the netlist of `make synth-units`,
   before placement, with no clock tree, hold buffers or SDF timing. It runs
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
-  and took 20 minutes after a 17-minute synthesis. Its SRAM models drive X
+  and took 37 minutes on a loaded machine after its synthesis. Its SRAM models drive X
   on read data after a write, because the Liberty does not say what the
   macro shows then.
