@@ -672,7 +672,10 @@ unrouted net and no negative setup or hold slack at WC and BC.
 
 The units below have finished, at the commit given, with the port delays
 referred to the unit's own clock (``make pnr-<instance>``, figures as
-``make pnr-table`` prints them).
+``make pnr-table`` prints them). The pacer's RTL has not changed since its
+run or the ingress's, and the play-out was laid out with its registered
+requests. The pacer was checked with the 50 ps hold uncertainty described
+below, the ingress and the play-out with 20 ps.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
@@ -697,6 +700,26 @@ referred to the unit's own clock (``make pnr-<instance>``, figures as
      - +84.1 / +12.8
      - 0
      - 0
+   * - ``u_ingress``
+     - 8c5de50
+     - 12,541
+     - 0
+     - 5,437.1
+     - 44.9
+     - +1,002.4 / +1,072.9
+     - +29.5 / +1.3
+     - 0
+     - 0
+   * - ``u_playout``
+     - eee0766
+     - 4,616
+     - 0
+     - 1,256.8
+     - 47.7
+     - +1,248.1 / +1,740.1
+     - +57.0 / +14.5
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -712,50 +735,52 @@ carries cancels between launch and capture on one edge, and the repair aims
 at a 5 ps margin (``HOLD_SLACK_MARGIN``) so that routing does not undo it.
 Units laid out before 8c5de50 were checked against the larger hold figure.
 
-The table below gives where the earlier runs stood and the figures of their
-last completed stage, from the flow's own metrics with placement or
-global-route parasitics. They are not release figures, which come from the
-routed design, and they were taken with the port delays still referred to the
-clock port.
+The other units stand as follows. A figure at a stage is the worst over
+both corners, from the flow's own metrics with the parasitics of that stage,
+and is not a release figure, which comes from the routed design.
 
-.. list-table:: Layout runs at 64 PRBs
+.. list-table:: Units not finished at 64 PRBs
    :header-rows: 1
 
    * - instance
-     - make target
      - commit
-     - last completed stage
-     - core (um2)
-     - setup / hold slack at that stage
-     - hold buffers (CTS, global route)
-   * - ``u_timebase``
-     - ``make pnr-u_timebase``
-     - 2c17b4c (report script 62483e8)
-     - global route, detailed route running
-     - 12,206.7
-     - +860.2 / +0.2 ps
-     - 783, 6
-   * - ``u_dl_ctb``
-     - ``make pnr-u_dl_ctb``
-     - 240c6c9
-     - global route, detailed route stopped
-     - 112,127.2
-     - +314.4 / +0.2 ps
-     - 3,996, 67
+     - last stage reached
+     - setup / hold at that stage
    * - ``u_ul_ctb``
-     - ``make pnr-u_ul_ctb``
-     - 4117ebe
-     - clock tree synthesis, global route running
-     - 154,182.7
-     - +20.4 / -400.7 ps
-     - 307
+     - b07585b
+     - global route, detailed route stopped
+     - +916.7 / +0.4 ps, 69 hold buffers at global route
+   * - ``u_ul_ctx``
+     - eee0766
+     - started after the play-out, not finished
+     -
+   * - ``u_dl_ctb``
+     - 240c6c9, 8 lanes
+     - global route, detailed route stopped
+     - +314.4 / +0.2 ps
+   * - ``u_timebase``
+     - 2c17b4c
+     - global route, detailed route stopped
+     - +860.2 / +0.2 ps
+   * - ``u_egress``, ``u_sect_table``, ``u_ul_sched``
+     - 
+     - not run
+     -
+   * - ``u_regs``
+     -
+     - not run, 40,549 cells
+     -
 
-The slack at a stage is the worst over both corners. We stopped the detailed
-route of the downlink buffer after 35 minutes, at 9.0 GB and rising, because
-it and the timebase's route (11.1 GB) left 2 GB free on the shared machine.
-It resumes from global route with ``make pnr-u_dl_ctb``. The other units
-(``u_sect_table``, ``u_regs``, ``u_ingress``, ``u_ul_ctx``, ``u_playout``,
-``u_pacer``, ``u_ul_sched`` and ``u_egress``) have not been laid out.
+With the port delays referred to its own flops, the uplink buffer's hold
+before repair at clock tree synthesis was -129.3 ps on 1,047 endpoints, all
+of them macro data pins behind late leaf buffers, against -599.0 ps on 1,971
+endpoints, most of them input paths, in the run before. Repair left -10.5 ps
+there and closed it at global route. We stopped its detailed route after 30
+minutes, at 10% of the first pass and 14.0 GB, because it could not finish
+in the time left and held the memory that two smaller units needed. The
+downlink buffer's and the timebase's runs are from the earlier RTL and port
+delays, and both units have changed since (the ring's allocation answer, the
+timebase's early events).
 
 Formal proofs
 -------------

@@ -140,7 +140,7 @@ Debian packages it needs.
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
-| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 11 units | 2 of 11 (`u_pacer`, `u_playout`), the others below | make pnr |
+| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 11 units | 3 of 11 (`u_pacer`, `u_ingress`, `u_playout`), the others below | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,927 cycles, 24 precoder and 2 UL beats checked | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
@@ -168,14 +168,22 @@ the cell counts are in `doc/results.rst` (`make synth-units`).
 
 ## Known issues
 
-- `make pnr` has completed for one unit of eleven, so the release criterion
-  of a routed layout with no router DRC violation and no negative setup or
-  hold slack at WC and BC is not met. LAYOUT_STATUS
-  The registers (`u_regs`) have grown to 40,549 cells, over the 40,000 of a
+- `make pnr` has completed for three units of eleven (the pacer, the
+  ingress and the play-out, with no DRC violation and no negative slack), so
+  the release criterion of a routed layout of every unit is not met. The
+  uplink buffer closed hold at global route (setup +916.7 ps, hold +0.4 ps)
+  once its port delays were referred to its own clock, and its detailed
+  route was stopped unfinished. The downlink buffer at 8 lanes (setup
+  +314.4 ps, hold +0.2 ps) and the timebase (+860.2 ps, +0.2 ps) reached
+  global route on earlier RTL. The UL contexts were started and did not
+  finish, and the egress, the section table and the scheduler have not been
+  laid out. A detailed route of 20,000 to 40,000 cells took 9 to 14 GB and
+  over an hour, so at most two units ran at once (`doc/results.rst`,
+  Layout). Timing of the whole block is known only from `make synth`, with
+  ideal clocks and wires.
+- The registers (`u_regs`) have grown to 40,549 cells, over the 40,000 of a
   layout unit, so `make synth-units` fails and the unit is not laid out until
-  its configuration check is split off as a unit of its own. Timing of the
-  whole block is known only from `make synth`, with ideal clocks and wires
-  (`doc/results.rst`, Layout).
+  its configuration check is split off as a unit of its own.
 - The specification lets the free of an expired UL context come up to four
   cycles (12.5 ns) late when several frees fall due together, which is more
   than the 10 ns margin of checks 9 and 14. A symbol whose window opens in
