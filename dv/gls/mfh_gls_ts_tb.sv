@@ -376,37 +376,70 @@ module mfh_gls_ts_tb;
 
   // CONTROL OUTPUTS KNOWN
   // Every control output must be 0 or 1 from the last cycles of reset on. Each
-  // unknown one is named.
+  // unknown one is named, with the first and last cycle it was unknown in.
+  localparam CONTROLS = 12;
+
   reg            checking;
   integer        unknown_cycles;
   reg     [63:0] last_unknown_cycle;
+  reg     [63:0] control_first_unknown[0:CONTROLS-1];
+  reg     [63:0] control_last_unknown [0:CONTROLS-1];
+  reg            control_seen_unknown [0:CONTROLS-1];
 
-  task check_known(input [8*24-1:0] name, input [17:0] value, inout reg any);
-    begin
+  function [8*16-1:0] control_name(input integer index);
+    case (index)
+      0: control_name = "s_axis_tready_o";
+      1: control_name = "m_axis_tvalid_o";
+      2: control_name = "m_axis_tlast_o";
+      3: control_name = "m_axis_tuser_o";
+      4: control_name = "time_bus_o step";
+      5: control_name = "time_bus_o epoch";
+      6: control_name = "time_step_o";
+      7: control_name = "pps_o";
+      8: control_name = "lock_o";
+      9: control_name = "irq_o";
+      10: control_name = "pready_o";
+      default: control_name = "pslverr_o";
+    endcase
+  endfunction
+
+  function [17:0] control_value(input integer index);
+    case (index)
+      0: control_value = {17'b0, s_axis_tready_o};
+      1: control_value = {17'b0, m_axis_tvalid_o};
+      2: control_value = {17'b0, m_axis_tlast_o};
+      3: control_value = m_axis_tuser_o;
+      4: control_value = {17'b0, time_bus_o[96]};
+      5: control_value = {16'b0, time_bus_o[95:94]};
+      6: control_value = {17'b0, time_step_o};
+      7: control_value = {17'b0, pps_o};
+      8: control_value = {17'b0, lock_o};
+      9: control_value = {17'b0, irq_o};
+      10: control_value = {17'b0, pready_o};
+      default: control_value = {17'b0, pslverr_o};
+    endcase
+  endfunction
+
+  always @(negedge clk) begin : known_check
+    integer index;
+    reg any;
+    reg [17:0] value;
+    any = 1'b0;
+    for (index = 0; index < CONTROLS; index = index + 1) begin
+      value = control_value(index);
       if (^value === 1'bx) begin
         any = 1'b1;
-        if (unknown_cycles < MAX_ERRORS) begin
-          $display("ERROR cycle %0d: control output %0s unknown (%b)", cycle, name, value);
+        if (checking) begin
+          if (!control_seen_unknown[index]) control_first_unknown[index] = cycle;
+          control_seen_unknown[index] = 1'b1;
+          control_last_unknown[index] = cycle;
+        end
+        if (checking && unknown_cycles < MAX_ERRORS) begin
+          $display("ERROR cycle %0d: control output %0s unknown (%b)", cycle, control_name(index),
+                   value);
         end
       end
     end
-  endtask
-
-  always @(negedge clk) begin : known_check
-    reg any;
-    any = 1'b0;
-    check_known("s_axis_tready_o", {17'b0, s_axis_tready_o}, any);
-    check_known("m_axis_tvalid_o", {17'b0, m_axis_tvalid_o}, any);
-    check_known("m_axis_tlast_o", {17'b0, m_axis_tlast_o}, any);
-    check_known("m_axis_tuser_o", m_axis_tuser_o, any);
-    check_known("time_bus_o step", {17'b0, time_bus_o[96]}, any);
-    check_known("time_bus_o epoch", {16'b0, time_bus_o[95:94]}, any);
-    check_known("time_step_o", {17'b0, time_step_o}, any);
-    check_known("pps_o", {17'b0, pps_o}, any);
-    check_known("lock_o", {17'b0, lock_o}, any);
-    check_known("irq_o", {17'b0, irq_o}, any);
-    check_known("pready_o", {17'b0, pready_o}, any);
-    check_known("pslverr_o", {17'b0, pslverr_o}, any);
     if (any) begin
       last_unknown_cycle = cycle;
       if (checking) begin
@@ -654,7 +687,7 @@ module mfh_gls_ts_tb;
 
   // PROGRESS AND WATCHDOG
   // Lines are flushed because a gate-level run is slow.
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (cycle % 200 == 0) begin
       $display("cycle %0d, %0d errors", cycle, errors);
       $fflush;
@@ -713,6 +746,7 @@ module mfh_gls_ts_tb;
     delay_reqs_seen = 0;
     delay_req_cycle = 0;
     first_cycle_after_reset = 64'hFFFF_FFFF_FFFF_FFFF;
+    for (index = 0; index < CONTROLS; index = index + 1) control_seen_unknown[index] = 1'b0;
 
     for (counter = 0; counter < COUNTERS; counter = counter + 1) expected_counter[counter] = 0;
     expected_counter[0]  = 2;  // SYNC_RX
@@ -940,6 +974,13 @@ module mfh_gls_ts_tb;
       $display("ERROR: %0d egress beats and %0d Delay_Reqs seen, expected %0d and 1", egress_seen,
                delay_reqs_seen, EGRESS_BEATS);
       errors = errors + 1;
+    end
+
+    for (index = 0; index < CONTROLS; index = index + 1) begin
+      if (control_seen_unknown[index]) begin
+        $display("ERROR: control output %0s unknown from cycle %0d to cycle %0d", control_name(
+                 index), control_first_unknown[index], control_last_unknown[index]);
+      end
     end
 
     repeat (4) next_cycle;
