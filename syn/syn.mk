@@ -58,13 +58,42 @@ PNR_FLOOR_u_ul_ctb      := CORE_UTILIZATION=25
 # the core is made larger and the pins may sit on adjacent tracks.
 PNR_FLOOR_u_regs        := CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
+# TIME-SYNC CORE LAYOUT UNITS
+# The core has 71,978 cells, so each of its units is laid out alone as well.
+# Both blocks have a u_regs, so the core's layout units are named ts_<instance>.
+# The rules build them from the core's file list, without the carrier
+# parameter, and make synth-ts-units strips the prefix to find each instance
+# in mfh_ts_top. The reset synchronizer and the counter sums of mfh_ts_top are
+# not laid out.
+TS_PNR_UNITS := ts_u_phc ts_u_rx ts_u_tx ts_u_proto ts_u_servo ts_u_regs
+TS_PNR_SPLIT  = $(patsubst ts_%,%,$(TS_PNR_UNITS))
+
+PNR_MODULE_ts_u_phc   := mfh_ts_phc
+PNR_MODULE_ts_u_rx    := mfh_ts_rx
+PNR_MODULE_ts_u_tx    := mfh_ts_tx
+PNR_MODULE_ts_u_proto := mfh_ts_proto
+PNR_MODULE_ts_u_servo := mfh_ts_servo
+PNR_MODULE_ts_u_regs  := mfh_ts_regs
+
+# Every unit of the core takes the whole configuration struct (812 bits), so
+# each has 1,400 to 2,300 ports. At 40% utilization, with pins two tracks apart
+# (about 10 per um of die edge), the merge's 2,267 ports would fill 95% of its
+# edge and the RX tap's 1,783 would fill 70%. They are placed at 20% and 35%,
+# which brings both to about two thirds, as the other units are at 40%.
+PNR_FLOOR_ts_u_tx     := CORE_UTILIZATION=20
+PNR_FLOOR_ts_u_rx     := CORE_UTILIZATION=35
+
+PNR_ALL_UNITS := $(PNR_UNITS) $(TS_PNR_UNITS)
+
 PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARENT_$(unit)),$(PNR_PARENT_$(unit)).)$(unit)$(if \
               $(filter $(unit),$(PNR_REDUCED)),:reduced))
 UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
-            UNIT_PARAMS="$(PNR_PARAMS_$*)" SYNTH_BLACKBOXES="$(PNR_BLACKBOXES_$*)" $(PNR_FLOOR_$*)
+            UNIT_PARAMS="$(PNR_PARAMS_$*)" SYNTH_BLACKBOXES="$(PNR_BLACKBOXES_$*)" $(PNR_FLOOR_$*) \
+            $(if $(filter ts_%,$*),SYN_FILE_LIST=$(TS_F) VERILOG_TOP_PARAMS=)
 
-.PHONY: synth synth-ts synth-units synth-paths pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS)) \
-        $(addprefix pnr-cts-,$(PNR_UNITS)) $(addprefix pnr-latency-,$(PNR_UNITS)) pnr-table
+.PHONY: synth synth-ts synth-ts-units synth-units synth-paths pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) \
+        $(addprefix pnr-synth-,$(PNR_ALL_UNITS)) $(addprefix pnr-cts-,$(PNR_ALL_UNITS)) \
+        $(addprefix pnr-latency-,$(PNR_ALL_UNITS)) pnr-table
 
 synth:
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) MAX_PRB=275 synth
@@ -84,18 +113,24 @@ synth-ts:
 	$(TS_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_synth_timing
 	python3 syn/report.py core $(TS_SYN_WORK) mfh_ts_top $(ASAP7_NLDM)
 
+# The core's unit table, from the netlist of synth-ts, and its split checked
+# against it
+synth-ts-units:
+	$(TS_ORFS) synth
+	python3 syn/report.py units $(TS_SYN_WORK) mfh_ts_top $(ASAP7_NLDM) $(TS_PNR_SPLIT)
+
 # The unit table at the layout size, and the split checked against it
 synth-units:
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(UNITS_WORK) MAX_PRB=$(PNR_PRB) synth
 	python3 syn/report.py units $(UNITS_WORK) $(SYN_TOP) $(ASAP7_NLDM) $(PNR_SPLIT)
 
 # One unit synthesized as make pnr builds it, with its cell count checked
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%:
 	$(UNIT_ORFS) synth
 	python3 syn/report.py size $(PNR_WORK)/$* $(PNR_MODULE_$*) $(ASAP7_NLDM)
 
 # One unit laid out: pnr-u_ingress and so on
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
 	$(UNIT_ORFS) finish
 	$(UNIT_ORFS) run TIMING_STAGE=6_final \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=6_final_timing
@@ -107,27 +142,27 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 # an earlier stage after clock tree synthesis (LATENCY_STAGE=4_cts)
 LATENCY_STAGE ?= 6_final
 
-$(addprefix pnr-latency-,$(PNR_UNITS)): pnr-latency-%:
+$(addprefix pnr-latency-,$(PNR_ALL_UNITS)): pnr-latency-%:
 	rm -f $(PNR_WORK)/$*/reports/asap7/$(PNR_MODULE_$*)/base/$(LATENCY_STAGE)_latency.rpt
 	$(UNIT_ORFS) CORNERS=WC LATENCY_STAGE=$(LATENCY_STAGE) run RUN_SCRIPT=$(CURDIR)/syn/latency.tcl \
 	  RUN_LOG_NAME_STEM=$(LATENCY_STAGE)_latency
 	python3 syn/report.py latency $(PNR_WORK)/$* $(PNR_MODULE_$*) $(LATENCY_STAGE)
 
 # One unit taken through clock tree synthesis only, to look at its hold repair
-$(addprefix pnr-cts-,$(PNR_UNITS)): pnr-cts-%:
+$(addprefix pnr-cts-,$(PNR_ALL_UNITS)): pnr-cts-%:
 	$(UNIT_ORFS) cts
 
 # The layout figures of every unit that has finished
 pnr-table:
-	python3 syn/report.py table $(PNR_WORK) $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_MODULE_$(unit)))
+	python3 syn/report.py table $(PNR_WORK) $(foreach unit,$(PNR_ALL_UNITS),$(unit):$(PNR_MODULE_$(unit)))
 
-# Every unit in turn, one at a time, then one line per unit
+# Every unit of both blocks in turn, one at a time, then one line per unit
 pnr:
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(PNR_ALL_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(PNR_ALL_UNITS); do \
 	  case " $$failed " in *" $$unit "*) echo "pnr $$unit: FAIL" ;; *) echo "pnr $$unit: pass" ;; esac; \
 	done; \
 	test -z "$$failed"
