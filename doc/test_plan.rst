@@ -1485,3 +1485,104 @@ Checks in every cycle:
        back at the next Sync abandons the symbol of the new schedule, and
        14 symbols from the first one the scheduler takes after it play on
        their instants
+
+Gate-level run of the core
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-ts`` runs one case, ``gls_ts_one_exchange``, on the netlist that
+``make synth-ts`` writes (``build/syn_ts/results/asap7/mfh_ts_top/base/1_2_yosys.v``,
+71,978 cells) in Icarus Verilog, started from X, with the ASAP7 RVT cell
+models of ``make gls``. The core has no macros. ``make gls-ts-rtl`` runs the
+same testbench (``dv/gls/mfh_gls_ts_tb.sv``) on the RTL in Verilator, where it
+is two-state, so its unknown checks mean something only in the gate-level
+run. Both are outside CI. ``make gls-ts`` fails when the netlist or a cell
+model is missing, when the netlist is older than a file in ``rtl/``, when it
+does not build, at the cycle watchdog (3,000 cycles) and when the run ends
+without its ``PASS`` line.
+
+The testbench is a plain directed one, like the scheduler's, with its own
+APB master, RX tap source, egress source, MAC transmit sink and report, and a
+model of the PHC. It works out every expected value from
+``ts_interface.rst``. The case:
+
+- Every flop and input starts as X. ``rst_ni`` is asserted at 1 ns while the
+  inputs are still X, the inputs go idle four cycles later, and reset is
+  released after twelve cycles.
+- Through APB we read ``ID`` and write the parent and own port identities,
+  the source MAC address, ``RX_LATENCY`` (123.456 ns), ``TX_LATENCY``
+  (45.5 ns), ``ASYMMETRY`` (-1.25 ns), ``DREQ_INTERVAL`` (200),
+  ``IRQ_ENABLE`` and ``PPS_WIDTH`` (4). One two-beat egress frame with its
+  discard bit set then passes the merge.
+- SET takes the PHC to 1,000 s and 999,999,700 ns, so it crosses a second 96
+  cycles later, and ``CTRL`` gets ``SERVO_EN`` and ``DREQ_EN``.
+- A two-step Sync and its Follow_Up (``t1`` 5 us before ``t2``, corrections
+  1.5 and 0.125 ns), the Delay_Req, a report whose time bus the MAC
+  latched 3 cycles after it took the Delay_Req and which it returns 3
+  cycles later, and a Delay_Resp with ``t4`` 4 us after ``t3``. ``DREQ_EN`` is
+  then cleared, so no second Delay_Req falls due.
+- A one-step Sync with ``t1`` 4.7 us before ``t2``. Its offset is the
+  servo's first, which steps the PHC by minus the offset and takes the servo
+  to ACQUIRE.
+- SNAPSHOT and SAMPLE commands, then the registers below.
+
+The bench checks:
+
+- in every cycle from the fifth cycle of reset, that no control output is X
+  or Z, naming each one that is: ``s_axis_tready_o``, ``m_axis_tvalid_o``,
+  ``m_axis_tlast_o``, ``m_axis_tuser_o``, the step bit and epoch of
+  ``time_bus_o``, ``time_step_o``, ``pps_o``, ``lock_o``, ``irq_o``,
+  ``pready_o`` and ``pslverr_o``
+- the port values in the last cycle of reset
+- in every cycle after reset, ``time_bus_o`` against the PHC model, which
+  counts 3.125 ns from time zero in the first cycle after reset, takes the
+  SET in the cycle the specification gives and the servo's step where the
+  step bit shows it, within 100 cycles of the Sync's last beat. Also
+  ``time_ns_o`` and ``time_step_o`` four cycles behind with the 31.25 ns
+  lead, ``pps_o`` from the model's seconds, and ``rate_o`` and ``lock_o``
+  at 0
+- the egress frame's two beats unchanged with ``tuser`` carrying only the
+  discard bit, then exactly one Delay_Req beat with every byte, ``tkeep``,
+  ``tlast`` and ``tuser`` (timestamp request, tag 0), within 8 cycles of
+  its due cycle
+- ``SNAP_*``, ``T1`` to ``T4``, ``MS``, ``SM``, ``PD``, ``OFFSET``,
+  ``SAMPLE_RATE``, ``SAMPLE_FLAGS``, ``STATUS`` (ACQUIRE, epoch 2,
+  ``PD_VALID``), ``IRQ_STATUS`` and ``irq_o`` before and after the clear,
+  and all 25 counters (``SYNC_RX`` 2, ``FOLLOW_UP_RX``, ``DELAY_REQ_TX``,
+  ``DELAY_RESP_RX`` and ``SERVO_STEP`` 1, the others 0)
+- one second rollover with one PPS pulse, and two steps in all
+
+To see that the bench can fail, we ran ``make gls-ts-rtl`` once on each of
+two copies of the RTL with a planted fault: the PPS counter counting down by
+two, and the TX latency subtracted instead of added. The first failed on
+``pps_o``, the second on the time bus after the servo's step.
+
+.. list-table:: Gate-level results of the core
+   :header-rows: 1
+
+   * - run
+     - result
+     - time
+   * - ``make gls-ts``, ``gls_ts_one_exchange`` on the netlist of
+       ``make synth-ts`` (71,978 cells)
+     - fail: ``m_axis_tlast_o`` and ``m_axis_tuser_o`` unknown from cycle 4,
+       in reset, to cycle 45, the cycle before the first transmit beat.
+       Every other check passes (538 cycles, 42 errors, all of them those
+       cycles)
+     - 52 s, 13 s of it to build, beside two layout runs
+   * - ``make gls-ts-rtl``, the same bench on the RTL
+     - pass, 538 cycles
+     - about 1 min with the Verilator build
+
+The merge's output registers for ``tlast`` and ``tuser`` (``out_last_q``
+and ``out_user_q`` in ``mfh_ts_tx``) have no reset, and only ``out_valid_q``
+is reset. They therefore hold X until the first beat is loaded. A MAC that
+reads them only with ``m_axis_tvalid_o`` high sees correct values, but the
+release rule asks for every control output known after reset, and the
+scheduler's egress resets the same outputs. The design has not been changed
+for the check. ``gls_ts_one_exchange`` is in ``dv/known_failures.txt``.
+
+The run is short on purpose. It has no VLAN tag, no backpressure, no rate
+change (the PI loop never runs, because the one offset steps the PHC), no
+error frames and no reset under traffic, which the RTL tests cover. It is a
+zero-delay run of the netlist before placement, without clock tree, hold
+buffers or SDF timing.

@@ -865,14 +865,15 @@ module mfh_gls_ts_tb;
     // DELAY_REQ, REPORT AND DELAY_RESP
     // The Delay_Req is due DREQ_INTERVAL cycles after the Sync was taken, four
     // cycles after its last beat, and then waits at most the merge's own stages.
-    wait_until(sync_last_beat + 4 + DREQ_INTERVAL + 8);
+    while (delay_reqs_seen == 0 && cycle < sync_last_beat + 4 + DREQ_INTERVAL + 8) next_cycle;
     if (delay_reqs_seen != 1) begin
       log_error("no Delay_Req within 8 cycles of its due cycle");
     end else begin
       if (delay_req_cycle < sync_last_beat + 4 + DREQ_INTERVAL) begin
         log_error("Delay_Req before its due cycle");
       end
-      $display("Delay_Req taken by the MAC in cycle %0d", delay_req_cycle);
+      $display("Delay_Req due in cycle %0d, taken by the MAC in cycle %0d",
+               sync_last_beat + 4 + DREQ_INTERVAL, delay_req_cycle);
     end
     wait_until(delay_req_cycle + REPORT_LATCH);
     mac_latch;
