@@ -502,6 +502,8 @@ macros. Its units are kept as modules of their own, as in ``mfh_top``.
 
 We ran ``make synth-ts SYN_CORES=2`` on the final tree of the core, with the
 sm paired at the report, at a load average of about 9. It took 6 minutes.
+We ran it again on the same RTL for the gate-level run, beside two layout
+runs, and it took 6 min 37 s and gave the same figures.
 
 .. list-table:: make synth-ts
    :header-rows: 1
@@ -969,6 +971,126 @@ with the memory for its detailed route alone.
 
 The downlink buffer's run is from the earlier RTL and port delays, and the
 unit has changed since (the ring's allocation answer).
+
+Time-sync core
+~~~~~~~~~~~~~~
+
+The core has 71,978 cells (``make synth-ts``), over the 40,000 of one
+layout, so ``make pnr`` lays it out unit by unit as well, from the same
+``syn/config.mk`` and ``syn/constraints.sdc``. Each of its six units is a
+layout unit of its own. Both blocks have a ``u_regs``, so the core's layout
+units are named ``ts_<instance>`` (``TS_PNR_UNITS`` in ``syn/syn.mk``). The
+make rules build a ``ts_`` unit from ``rtl/mfh_ts_top.f`` without the carrier
+parameter, and ``make synth-ts-units`` strips the prefix to find the
+instance in ``mfh_ts_top``. ``make pnr`` runs the core's units after the
+scheduler's, and ``make pnr-table`` lists them as well. The reset
+synchronizer and the counter sums of ``mfh_ts_top`` (407 cells) are not laid
+out.
+
+``make synth-ts-units`` prints the unit table from the netlist of ``make
+synth-ts``, which it synthesizes again only when the RTL is newer, and fails
+when a unit of the core is in no layout unit or has 40,000 cells or more. It
+passes. ``make pnr-synth-ts_<instance>`` synthesizes one unit as ``make
+pnr`` builds it and checks its cells against 40,000. We ran all six, one at
+a time with ``SYN_CORES=2`` beside two layout runs, in 42 to 129 s each, and
+all six pass. The ports are counted from each unit's own netlist.
+
+.. list-table:: Layout units of the time-sync core
+   :header-rows: 1
+
+   * - instance
+     - module
+     - cells in the core (``make synth-ts-units``)
+     - cells alone (``make pnr-synth-<instance>``)
+     - ports
+     - core utilization
+   * - ``ts_u_phc``
+     - ``mfh_ts_phc``
+     - 8,386
+     - 8,386
+     - 1,373
+     - 40%
+   * - ``ts_u_rx``
+     - ``mfh_ts_rx``
+     - 9,903
+     - 9,822
+     - 1,783
+     - 35%
+   * - ``ts_u_tx``
+     - ``mfh_ts_tx``
+     - 8,901
+     - 8,964
+     - 2,267
+     - 20%
+   * - ``ts_u_proto``
+     - ``mfh_ts_proto``
+     - 7,064
+     - 7,029
+     - 1,590
+     - 40%
+   * - ``ts_u_servo``
+     - ``mfh_ts_servo``
+     - 23,090
+     - 23,203
+     - 1,989
+     - 40%
+   * - ``ts_u_regs``
+     - ``mfh_ts_regs``
+     - 14,227
+     - 13,949
+     - 1,864
+     - 40%
+
+Every unit of the core takes the whole configuration struct (812 bits), so
+the units have many ports for their size. With pins two tracks apart on M4
+and M5 (48 nm pitch) the die edge holds about 10 pins per um. For a square
+core of the cells' area over the utilization, the merge's ports would take
+94% of its edge at 40% and the RX tap's 70%. They are placed at 20% and
+35%, which brings both to about two thirds, where the other four units are
+at 40% (54% to 66%). These are estimates from the cell area, because no unit
+of the core has been placed.
+
+No unit of the core has been laid out. The machine's layout runs were taken
+by the scheduler's units, so ``make pnr-ts_<instance>`` has not been run,
+and the core's timing is known only from ``make synth-ts``.
+
+``make synth-ts-paths`` runs the check of Paths between units on the core,
+with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. It
+took 25 s and fails. It finds 4 feed-throughs and 6 paths through two or
+more unit boundaries, all of them on the servo's step and the step counters:
+
+- ``u_servo`` drives its step valid combinationally from the epoch of
+  ``u_phc`` (it drops a sample whose epoch is no longer current) and from
+  the configuration of ``u_regs``,
+- ``u_phc`` drives its ``SERVO_STEP`` and ``STEP_DROPPED`` events
+  combinationally from the servo's step valid and from software's step in
+  ``u_regs``, and the counter sums of ``mfh_ts_top`` take them to the
+  counters in ``u_regs``.
+
+.. list-table:: make synth-ts-paths
+   :header-rows: 1
+
+   * - path
+     - units passed
+   * - ``u_phc.epoch_o`` to ``u_phc.servo_step_valid_i``
+     - ``u_servo``
+   * - ``u_phc.epoch_o`` to ``u_regs.cnt_inc_i``
+     - ``u_servo``, ``u_phc``
+   * - ``u_regs.cfg_o`` to ``u_phc.servo_step_valid_i``
+     - ``u_servo``
+   * - ``u_regs.cfg_o`` to ``u_regs.cnt_inc_i``
+     - ``u_servo``, ``u_phc``
+   * - ``u_regs.sw_step_valid_o`` to ``u_regs.cnt_inc_i``
+     - ``u_phc``
+   * - ``u_servo.servo_step_valid_o`` to ``u_regs.cnt_inc_i``
+     - ``u_phc``
+
+Laid out unit by unit, each layout would time only its own part of these
+paths against the 30% port budgets, so the split is not safe for them until
+one side is registered. The whole core in ``make synth-ts`` times them with
+ideal wires, and its worst setup slack there is +668.4 ps at WC. The RTL has
+not been changed for this. The gate-level run of the core is described in
+the test plan (``make gls-ts``).
 
 Formal proofs
 -------------

@@ -1566,11 +1566,11 @@ two, and the TX latency subtracted instead of added. The first failed on
        ``make synth-ts`` (71,978 cells)
      - fail: ``m_axis_tlast_o`` and ``m_axis_tuser_o`` unknown from cycle 4,
        in reset, to cycle 45, the cycle before the first transmit beat.
-       Every other check passes (538 cycles, 42 errors, all of them those
+       Every other check passes (536 cycles, 42 errors, all of them those
        cycles)
-     - 52 s, 13 s of it to build, beside two layout runs
+     - 70 s, 12 s of it to build, beside two layout runs
    * - ``make gls-ts-rtl``, the same bench on the RTL
-     - pass, 538 cycles
+     - pass, 536 cycles
      - about 1 min with the Verilator build
 
 The merge's output registers for ``tlast`` and ``tuser`` (``out_last_q``

@@ -77,7 +77,7 @@ PNR_MODULE_ts_u_regs  := mfh_ts_regs
 
 # Every unit of the core takes the whole configuration struct (812 bits), so
 # each has 1,400 to 2,300 ports. At 40% utilization, with pins two tracks apart
-# (about 10 per um of die edge), the merge's 2,267 ports would fill 95% of its
+# (about 10 per um of die edge), the merge's 2,267 ports would fill 94% of its
 # edge and the RX tap's 1,783 would fill 70%. They are placed at 20% and 35%,
 # which brings both to about two thirds, as the other units are at 40%.
 PNR_FLOOR_ts_u_tx     := CORE_UTILIZATION=20
@@ -91,7 +91,7 @@ UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PR
             UNIT_PARAMS="$(PNR_PARAMS_$*)" SYNTH_BLACKBOXES="$(PNR_BLACKBOXES_$*)" $(PNR_FLOOR_$*) \
             $(if $(filter ts_%,$*),SYN_FILE_LIST=$(TS_F) VERILOG_TOP_PARAMS=)
 
-.PHONY: synth synth-ts synth-ts-units synth-units synth-paths pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) \
+.PHONY: synth synth-ts synth-ts-units synth-units synth-paths synth-ts-paths pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) \
         $(addprefix pnr-synth-,$(PNR_ALL_UNITS)) $(addprefix pnr-cts-,$(PNR_ALL_UNITS)) \
         $(addprefix pnr-latency-,$(PNR_ALL_UNITS)) pnr-table
 
@@ -170,23 +170,31 @@ pnr:
 # PATHS BETWEEN UNITS
 # The layout units stay modules of their own and every gate becomes a
 # fine-grained cell, so that syn/unit_paths.py can follow each port-to-port
-# path of a unit and chain them through the wiring of mfh_top. A nested unit
-# is followed as part of the unit around it.
-PATHS_WORK := $(CURDIR)/build/paths
-PATHS_CMDS  = read_liberty -lib $(ASAP7_NLDM)/fakeram7_2048x39.lib; \
-              read_liberty -lib $(ASAP7_NLDM)/fakeram7_256x32.lib; \
-              read_slang -DSYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-                -I rtl -f $(RTL_F) --top $(SYN_TOP); \
-              hierarchy -check -top $(SYN_TOP); \
-              select -set units $(addprefix $(SYN_TOP)/c:,$(PNR_TOP_UNITS)); \
-              select -assert-count $(words $(PNR_TOP_UNITS)) @units; \
-              setattr -mod -set keep_hierarchy 1 @units %M; \
-              proc; flatten; memory; opt -fast; techmap; opt -fast; \
-              write_json $(PATHS_WORK)/units.json
+# path of a unit and chain them through the wiring of the top. A nested unit
+# is followed as part of the unit around it. make synth-ts-paths does the
+# same for the time-sync core.
+PATHS_WORK    := $(CURDIR)/build/paths
+TS_PATHS_WORK := $(CURDIR)/build/paths_ts
+
+# $(call paths_cmds,file list,top,units,json)
+paths_cmds = read_liberty -lib $(ASAP7_NLDM)/fakeram7_2048x39.lib; \
+             read_liberty -lib $(ASAP7_NLDM)/fakeram7_256x32.lib; \
+             read_slang -DSYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+               -I rtl -f $(1) --top $(2); \
+             hierarchy -check -top $(2); \
+             select -set units $(addprefix $(2)/c:,$(3)); \
+             select -assert-count $(words $(3)) @units; \
+             setattr -mod -set keep_hierarchy 1 @units %M; \
+             proc; flatten; memory; opt -fast; techmap; opt -fast; \
+             write_json $(4)
+
+# $(call unit_paths,work folder,file list,top,units)
+unit_paths = mkdir -p $(1) && rm -f $(1)/units.json && \
+             TMPDIR=/tmp yosys -q -l $(1)/yosys.log -p '$(call paths_cmds,$(2),$(3),$(4),$(1)/units.json)' && \
+             python3 syn/unit_paths.py $(1)/units.json --top $(3) --units $(4) --report $(1)/unit_paths.rpt
 
 synth-paths:
-	@mkdir -p $(PATHS_WORK)
-	@rm -f $(PATHS_WORK)/units.json
-	TMPDIR=/tmp yosys -q -l $(PATHS_WORK)/yosys.log -p '$(PATHS_CMDS)'
-	python3 syn/unit_paths.py $(PATHS_WORK)/units.json --top $(SYN_TOP) --units $(PNR_TOP_UNITS) \
-	  --report $(PATHS_WORK)/unit_paths.rpt
+	$(call unit_paths,$(PATHS_WORK),$(RTL_F),$(SYN_TOP),$(PNR_TOP_UNITS))
+
+synth-ts-paths:
+	$(call unit_paths,$(TS_PATHS_WORK),$(TS_F),mfh_ts_top,$(TS_PNR_SPLIT))
