@@ -58,6 +58,10 @@ PNR_FLOOR_u_ul_ctb      := CORE_UTILIZATION=25
 # the core is made larger and the pins may sit on adjacent tracks.
 PNR_FLOOR_u_regs        := CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
+# The UL contexts have 3,387 ports, more than the 3,216 pin slots of a core at
+# 40%, so they are placed at 35%.
+PNR_FLOOR_u_ul_ctx      := CORE_UTILIZATION=35
+
 PNR_SPLIT = $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARENT_$(unit)),$(PNR_PARENT_$(unit)).)$(unit)$(if \
               $(filter $(unit),$(PNR_REDUCED)),:reduced))
 UNIT_ORFS = $(ORFS) DESIGN_NAME=$(PNR_MODULE_$*) WORK_HOME=$(PNR_WORK)/$* MAX_PRB=$(PNR_PRB) \
