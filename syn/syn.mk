@@ -58,6 +58,10 @@ PNR_FLOOR_u_ul_ctb      := CORE_UTILIZATION=25
 # the core is made larger and the pins may sit on adjacent tracks.
 PNR_FLOOR_u_regs        := CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks"
 
+# The UL contexts have 3,387 ports, more than the 3,216 pin slots of a core at
+# 40%, so they are placed at 35%.
+PNR_FLOOR_u_ul_ctx      := CORE_UTILIZATION=35
+
 # TIME-SYNC CORE LAYOUT UNITS
 # The core has 71,978 cells, so each of its units is laid out alone as well.
 # Both blocks have a u_regs, so the core's layout units are named ts_<instance>.
