@@ -180,23 +180,42 @@ module mfh_ts_tx
     end
   end
 
+  // Keep, last and user are reset so that the MAC port is known from reset
+  // on. The data is left without reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_keep_q  <= '0;
+      out_last_q  <= 1'b0;
+      out_user_q  <= '0;
+      skid_keep_q <= '0;
+      skid_last_q <= 1'b0;
+      skid_user_q <= '0;
+    end else begin
+      if (out_free && skid_valid_q) begin
+        out_keep_q <= skid_keep_q;
+        out_last_q <= skid_last_q;
+        out_user_q <= skid_user_q;
+      end else if (out_free && in_valid) begin
+        out_keep_q <= in_keep;
+        out_last_q <= in_last;
+        out_user_q <= in_user;
+      end
+      if (!out_free && in_valid) begin
+        skid_keep_q <= in_keep;
+        skid_last_q <= in_last;
+        skid_user_q <= in_user;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (out_free && skid_valid_q) begin
       out_data_q <= skid_data_q;
-      out_keep_q <= skid_keep_q;
-      out_last_q <= skid_last_q;
-      out_user_q <= skid_user_q;
     end else if (out_free && in_valid) begin
       out_data_q <= in_data;
-      out_keep_q <= in_keep;
-      out_last_q <= in_last;
-      out_user_q <= in_user;
     end
     if (!out_free && in_valid) begin
       skid_data_q <= in_data;
-      skid_keep_q <= in_keep;
-      skid_last_q <= in_last;
-      skid_user_q <= in_user;
     end
   end
 
