@@ -294,13 +294,15 @@ Time-sync core
 
 The architecture of the time-sync core was reviewed the same way, by working
 ordinary operation, limits, errors, mode changes and budgets through it.
-Rows T1 to T5 come from that review. Rows T6 to T8 were found later, T6 by
-the exchange model (``make model``, ``models.rst``) and T7 and T8 by the
-core's top-level tests against their reference model, and were not reviewed
+Rows T1 to T5 come from that review. Rows T6 to T9 were found later, T6 by
+the exchange model (``make model``, ``models.rst``), T7 and T8 by the
+core's top-level tests against their reference model and T9 by the check of
+paths between layout units (``make synth-ts-paths``), and were not reviewed
 by a separate round. Tests named ``ts_*`` are top-level tests of the core
 (``make test-ts``), ``ts_proto_*``, ``rx_*`` and ``tx_*`` are unit tests of
 the exchange (``make test-ts-proto``) and of the RX tap and TX merge
-(``make test-ts-rxtx``), and ``ts_int_*`` runs the core with the scheduler
+(``make test-ts-rxtx``), ``ts_phc_*`` and ``servo_*`` those of the PHC
+(``make test-ts-phc``) and the servo (``make test-ts-servo``), and ``ts_int_*`` runs the core with the scheduler
 (``make test-ts-int``).
 
 .. list-table::
@@ -386,3 +388,18 @@ the exchange (``make test-ts-proto``) and of the RX tap and TX merge
      - The path delay filter takes every sample whole in FREE_RUN and
        ACQUIRE, and filters with ``PD_FILTER_SHIFT`` only once locked.
      - ``ts_lock_p50_long_behind``, ``ts_lock_m50_long_ahead``
+   * - T9
+     - Laid out unit by unit, the servo's step valid depended
+       combinationally on the PHC's epoch (the check for a sample of an
+       older epoch) and on ``STEP_EN`` in the registers, and the PHC's
+       ``SERVO_STEP`` and ``STEP_DROPPED`` events on that valid and on
+       software's step. Six paths between flops passed through two or more
+       units, so no unit's layout would have timed them whole.
+     - medium
+     - The servo requests its step with the sample's epoch and whether it
+       needs ``STEP_EN``, and the PHC applies both checks in the same cycle
+       as before, so every step is taken or dropped as before. The PHC
+       registers its two step events, so ``SERVO_STEP`` and
+       ``STEP_DROPPED`` now count one cycle after the step (Counters).
+     - ``make synth-ts-paths``, ``ts_phc_servo_step_checks``,
+       ``servo_epoch_discard``, ``servo_step_policy``, ``ts_step_dropped``

@@ -1055,19 +1055,20 @@ by the scheduler's units, so ``make pnr-ts_<instance>`` has not been run,
 and the core's timing is known only from ``make synth-ts``.
 
 ``make synth-ts-paths`` runs the check of Paths between units on the core,
-with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. It
-took 25 s and fails. It finds 4 feed-throughs and 6 paths through two or
-more unit boundaries, all of them on the servo's step and the step counters:
+with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. Its
+first run took 25 s and failed with 4 feed-throughs and 6 paths through two
+or more unit boundaries, all of them on the servo's step and the step
+counters:
 
-- ``u_servo`` drives its step valid combinationally from the epoch of
+- ``u_servo`` drove its step valid combinationally from the epoch of
   ``u_phc`` (it drops a sample whose epoch is no longer current) and from
   the configuration of ``u_regs``,
-- ``u_phc`` drives its ``SERVO_STEP`` and ``STEP_DROPPED`` events
+- ``u_phc`` drove its ``SERVO_STEP`` and ``STEP_DROPPED`` events
   combinationally from the servo's step valid and from software's step in
-  ``u_regs``, and the counter sums of ``mfh_ts_top`` take them to the
+  ``u_regs``, and the counter sums of ``mfh_ts_top`` took them to the
   counters in ``u_regs``.
 
-.. list-table:: make synth-ts-paths
+.. list-table:: Paths of the first make synth-ts-paths run
    :header-rows: 1
 
    * - path
@@ -1085,12 +1086,17 @@ more unit boundaries, all of them on the servo's step and the step counters:
    * - ``u_servo.servo_step_valid_o`` to ``u_regs.cnt_inc_i``
      - ``u_phc``
 
-Laid out unit by unit, each layout would time only its own part of these
-paths against the 30% port budgets, so the split is not safe for them until
-one side is registered. The whole core in ``make synth-ts`` times them with
-ideal wires, and its worst setup slack there is +668.4 ps at WC. The RTL has
-not been changed for this. The gate-level run of the core is described in
-the test plan (``make gls-ts``).
+We removed them in the RTL:
+
+- The servo now requests its step with the sample's epoch and a bit for a
+  step that needs ``STEP_EN``, and the PHC makes both checks itself. Its
+  step is taken or dropped in the same cycle as before.
+- The PHC registers its ``SERVO_STEP`` and ``STEP_DROPPED`` events, so
+  those two counters count one cycle later, as ``ts_interface.rst`` now
+  says (Counters). Design review row T9 gives the reason.
+
+``make synth-ts-paths`` now finds no feed-through between the core's units
+and no path through two or more boundaries, and passes (26 s).
 
 Formal proofs
 -------------

@@ -957,6 +957,10 @@ they are not independent of the design in the way the top-level model is.
      - ``make test-ts-servo``
      - 18
      - pass
+   * - PHC, with the servo's step checks, and the core's registers
+     - ``make test-ts-phc``
+     - 20
+     - pass
 
 Gate-level run
 --------------

@@ -705,7 +705,7 @@ starts), an offset ``o`` acts by state:
   ``|o| > UNLOCK_THRESH`` goes to ACQUIRE with a run of 0.
 
 A sample that steps the PHC does no PI and no lock update. A step made by
-the servo counts ``SERVO_STEP`` when the PHC takes it. The gains are
+the servo counts ``SERVO_STEP`` if the PHC takes it. The gains are
 positive, so a PHC that is ahead is slowed down. A lowered ``RATE_LIMIT``
 clamps the rate at the next PI update or ``RATE`` write, not at once.
 
@@ -1117,6 +1117,10 @@ any value. A read leaves them. An event in the cycle of the clearing write is
 kept. Two events of one counter in one cycle (``EPOCH_DISCARD`` from the
 exchange and the servo) count two.
 
+``SERVO_STEP`` and ``STEP_DROPPED`` count one cycle after the PHC takes or
+drops the servo's step. For a step in cycle ``t`` a read shows the count from
+cycle ``t + 2``, and a clearing write in cycle ``t`` or ``t + 1`` keeps it.
+
 .. list-table:: Counters
    :header-rows: 1
 
@@ -1290,7 +1294,7 @@ are those of ``mfh_ts_pkg``.
      - gives
    * - ``mfh_ts_phc``
      - configuration, ``RATE`` from the servo, software's step and snapshot
-       from the registers, the servo's step
+       from the registers, the servo's step request
      - the time bus, the epoch, ``time_ns_o``, ``time_step_o``,
        ``pps_o``, the snapshot, step taken and step dropped events
    * - ``mfh_ts_rx``
@@ -1306,14 +1310,24 @@ are those of ``mfh_ts_pkg``.
      - the Delay_Req request, samples (``mfh_ts_sample_t``), the Sync
        timeout, status bits, counter events
    * - ``mfh_ts_servo``
-     - samples, the Sync timeout, the epoch, the step taken and dropped
-       events, configuration, software's ``RATE`` write
-     - the rate, the state, the servo's step (``mfh_ts_step_t``), the last
-       sample (``mfh_ts_last_t``), status bits, counter events
+     - samples, the Sync timeout, the epoch, configuration, software's
+       ``RATE`` write
+     - the rate, the state, the step request (``mfh_ts_step_t``, the
+       sample's epoch and whether it needs ``STEP_EN``), the last sample
+       (``mfh_ts_last_t``), status bits, counter events
    * - ``mfh_ts_regs``
      - APB, status, the snapshot, the last sample, counter events
      - configuration (``mfh_ts_cfg_t``), commands, the interrupt
 
 Each unit gives its counter events as a ``TS_COUNTERS``-bit vector indexed
-by ``mfh_ts_cnt_e``, and ``mfh_ts_top`` ORs them into the counters of
+by ``mfh_ts_cnt_e``, and ``mfh_ts_top`` adds them into the counters of
 ``mfh_ts_regs``.
+
+The servo requests its step in the last cycle of the sample, with the
+sample's epoch and a bit that marks a step over ``STEP_THRESH`` outside
+FREE_RUN. The PHC takes the request only while that epoch is current and,
+for a marked step, while ``CTRL.STEP_EN`` is set. That is the servo's own
+rule in the same cycle, so the servo's state and the PHC always agree. The
+epoch and the configuration reach the PHC's step only through registers,
+and no path between flops passes through two units, as the layout by unit
+requires (``make synth-ts-paths``).

@@ -10,6 +10,8 @@ module mfh_ts_phc
     input  mfh_ts_step_t                   sw_step_i,
     input  logic                           servo_step_valid_i,
     input  mfh_ts_step_t                   servo_step_i,
+    input  logic         [    EPOCH_W-1:0] servo_step_epoch_i,     // epoch of the stepping sample
+    input  logic                           servo_step_needs_en_i,  // taken only with STEP_EN
     input  logic                           snapshot_i,
     output mfh_ts_time_t                   snapshot_o,
     output logic         [    EPOCH_W-1:0] snapshot_epoch_o,
@@ -81,11 +83,16 @@ module mfh_ts_phc
   // STEP
   // An adjustment adds four words into the fraction, so its nanosecond carry
   // runs from -1 to 3, and nanoseconds can pass two seconds when INC_NS is large.
+  // The servo's step is checked here against the epoch and STEP_EN rather
+  // than in the servo, so that no path between flops passes through both units.
   mfh_ts_step_t step;
+  logic         servo_take;
   logic         step_taken;
 
-  assign step       = sw_step_valid_i ? sw_step_i : servo_step_i;
-  assign step_taken = sw_step_valid_i | servo_step_valid_i;
+  assign servo_take = servo_step_valid_i && (servo_step_epoch_i == epoch_q) &&
+      (!servo_step_needs_en_i || cfg_i.step_en);
+  assign step = sw_step_valid_i ? sw_step_i : servo_step_i;
+  assign step_taken = sw_step_valid_i | servo_take;
 
   logic [FRAC_W+1:0] step_frac_sum;
   logic [       2:0] step_select;
@@ -175,10 +182,25 @@ module mfh_ts_phc
       };
   assign epoch_o = epoch_q;
 
+  // STEP EVENTS
+  // Registered, so the counters see them one cycle after the step
+  logic servo_stepped_q;
+  logic step_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      servo_stepped_q <= 1'b0;
+      step_dropped_q  <= 1'b0;
+    end else begin
+      servo_stepped_q <= servo_take & ~sw_step_valid_i;
+      step_dropped_q  <= servo_take & sw_step_valid_i;
+    end
+  end
+
   always_comb begin
     cnt_ev_o                   = '0;
-    cnt_ev_o[CNT_SERVO_STEP]   = servo_step_valid_i & ~sw_step_valid_i;
-    cnt_ev_o[CNT_STEP_DROPPED] = servo_step_valid_i & sw_step_valid_i;
+    cnt_ev_o[CNT_SERVO_STEP]   = servo_stepped_q;
+    cnt_ev_o[CNT_STEP_DROPPED] = step_dropped_q;
   end
 
   // SNAPSHOT

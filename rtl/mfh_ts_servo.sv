@@ -16,6 +16,8 @@ module mfh_ts_servo
     output mfh_ts_state_e                    state_o,
     output logic                             servo_step_valid_o,
     output mfh_ts_step_t                     servo_step_o,
+    output logic           [    EPOCH_W-1:0] servo_step_epoch_o,
+    output logic                             servo_step_needs_en_o,
     output mfh_ts_last_t                     last_o,
     output logic                             new_sample_o,
     output logic                             pd_valid_o,
@@ -161,6 +163,16 @@ module mfh_ts_servo
   assign offset_step = act_q && ((state_q == SERVO_FREE_RUN) || (over_step_q && cfg_i.step_en));
   assign do_step = far_step_q || offset_step;
   assign do_pi = act_q && !offset_step;
+
+  // STEP REQUEST
+  // The PHC drops a request of an older epoch, and one that needs STEP_EN
+  // while it is clear, in the same cycle as the commit below does. The epoch
+  // and the configuration therefore reach the PHC only through registers.
+  logic step_first;  // far start or the first offset, steps whatever STEP_EN says
+  logic step_request;
+
+  assign step_first   = far_step_q || (act_q && (state_q == SERVO_FREE_RUN));
+  assign step_request = (phase_q == PH_COMMIT) && (step_first || (act_q && over_step_q));
 
   // PHASES
   always_comb begin
@@ -528,12 +540,14 @@ module mfh_ts_servo
   end
 
   // OUTPUTS
-  assign rate_o             = rate_q;
-  assign state_o            = state_q;
-  assign servo_step_valid_o = step_valid;
-  assign servo_step_o       = step_q;
-  assign last_o             = last_q;
-  assign pd_valid_o         = pd_valid_q;
+  assign rate_o                = rate_q;
+  assign state_o               = state_q;
+  assign servo_step_valid_o    = step_request;
+  assign servo_step_o          = step_q;
+  assign servo_step_epoch_o    = sample_q.epoch;
+  assign servo_step_needs_en_o = !step_first;
+  assign last_o                = last_q;
+  assign pd_valid_o            = pd_valid_q;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.dreq_en, cfg_i.vlan_en, cfg_i.inc_nominal, cfg_i.rx_latency,
@@ -559,6 +573,11 @@ module mfh_ts_servo
 
   `MFH_ASSERT(QueueNeverOverTwo, queue_count_q <= QUEUE_COUNT_W'(SAMPLE_QUEUE), clk_i, rst_ni)
   `MFH_ASSERT(OneStepPerSample, !(step_valid && step_sent_q), clk_i, rst_ni)
+  `MFH_ASSERT(StepWithinRequest, !step_valid || servo_step_valid_o, clk_i, rst_ni)
+  `MFH_ASSERT(
+      RequestTakenAsCommitted,
+      !servo_step_valid_o || (step_valid == (!stale && (!servo_step_needs_en_o || cfg_i.step_en))),
+      clk_i, rst_ni)
   `MFH_ASSERT(StepFloorForm, !step_valid || (servo_step_o.ns < NS_PER_SEC), clk_i, rst_ni)
   `MFH_ASSERT(IntegralWithinMax,
               (PI_W'(integral_q) <= RATE_MAX) && (PI_W'(integral_q) >= -RATE_MAX), clk_i, rst_ni)
@@ -588,7 +607,7 @@ module mfh_ts_servo
               rst_ni)
   `MFH_ASSERT(RateWriteInSoftwareMode, !rate_write_i || !cfg_i.servo_en, clk_i, rst_ni)
   `MFH_ASSERT(SampleWithin64, (phase_q == PH_IDLE) || (busy_cycles_q < 7'd64), clk_i, rst_ni)
-  `MFH_ASSERT_KNOWN(OutputsKnown, {rate_o, state_o, servo_step_valid_o, new_sample_o, cnt_ev_o},
-                    clk_i, rst_ni)
+  `MFH_ASSERT_KNOWN(OutputsKnown, {rate_o, state_o, servo_step_valid_o, servo_step_needs_en_o,
+                                   new_sample_o, cnt_ev_o}, clk_i, rst_ni)
 
 endmodule

@@ -82,6 +82,8 @@ module mfh_ts_top
   mfh_ts_state_e                         state;
   logic                                  servo_step_valid;
   mfh_ts_step_t                          servo_step;
+  logic           [    EPOCH_W-1:0]      servo_step_epoch;
+  logic                                  servo_step_needs_en;
   mfh_ts_last_t                          last;
   logic                                  new_sample;
   logic                                  pd_valid;
@@ -153,23 +155,25 @@ module mfh_ts_top
 
   // CLOCK
   mfh_ts_phc u_phc (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .rate_i            (rate),
-      .sw_step_valid_i   (sw_step_valid),
-      .sw_step_i         (sw_step),
-      .servo_step_valid_i(servo_step_valid),
-      .servo_step_i      (servo_step),
-      .snapshot_i        (snapshot_request),
-      .snapshot_o        (snapshot),
-      .snapshot_epoch_o  (snapshot_epoch),
-      .bus_o             (bus),
-      .epoch_o           (epoch),
-      .time_ns_o         (time_ns_o),
-      .time_step_o       (time_step_o),
-      .pps_o             (pps_o),
-      .cnt_ev_o          (phc_cnt_ev)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .rate_i               (rate),
+      .sw_step_valid_i      (sw_step_valid),
+      .sw_step_i            (sw_step),
+      .servo_step_valid_i   (servo_step_valid),
+      .servo_step_i         (servo_step),
+      .servo_step_epoch_i   (servo_step_epoch),
+      .servo_step_needs_en_i(servo_step_needs_en),
+      .snapshot_i           (snapshot_request),
+      .snapshot_o           (snapshot),
+      .snapshot_epoch_o     (snapshot_epoch),
+      .bus_o                (bus),
+      .epoch_o              (epoch),
+      .time_ns_o            (time_ns_o),
+      .time_step_o          (time_step_o),
+      .pps_o                (pps_o),
+      .cnt_ev_o             (phc_cnt_ev)
   );
 
   // RECEIVE TAP
@@ -237,23 +241,25 @@ module mfh_ts_top
 
   // SERVO
   mfh_ts_servo u_servo (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .sample_valid_i    (sample_valid),
-      .sample_i          (sample),
-      .sync_timeout_i    (sync_timeout),
-      .epoch_i           (epoch),
-      .rate_write_i      (rate_write),
-      .rate_wdata_i      (rate_wdata),
-      .rate_o            (rate),
-      .state_o           (state),
-      .servo_step_valid_o(servo_step_valid),
-      .servo_step_o      (servo_step),
-      .last_o            (last),
-      .new_sample_o      (new_sample),
-      .pd_valid_o        (pd_valid),
-      .cnt_ev_o          (servo_cnt_ev)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .sample_valid_i       (sample_valid),
+      .sample_i             (sample),
+      .sync_timeout_i       (sync_timeout),
+      .epoch_i              (epoch),
+      .rate_write_i         (rate_write),
+      .rate_wdata_i         (rate_wdata),
+      .rate_o               (rate),
+      .state_o              (state),
+      .servo_step_valid_o   (servo_step_valid),
+      .servo_step_o         (servo_step),
+      .servo_step_epoch_o   (servo_step_epoch),
+      .servo_step_needs_en_o(servo_step_needs_en),
+      .last_o               (last),
+      .new_sample_o         (new_sample),
+      .pd_valid_o           (pd_valid),
+      .cnt_ev_o             (servo_cnt_ev)
   );
 
   // OUTPUTS
@@ -265,8 +271,16 @@ module mfh_ts_top
   `MFH_ASSERT_KNOWN(TimeOutputsKnown, {time_bus_o, time_ns_o, time_step_o, pps_o, lock_o}, clk_i,
                     rst_n)
   `MFH_ASSERT_NEVER(ThreeSources, |over_two, clk_i, rst_n)
-  `MFH_ASSERT_NEVER(DroppedStepCounted,
-                    sw_step_valid && servo_step_valid && !phc_cnt_ev[CNT_STEP_DROPPED], clk_i,
-                    rst_n)
+  // A servo step of the current epoch that software's command meets is
+  // counted as dropped in the next cycle, and the servo finishes its sample
+  logic servo_step_current;
+
+  assign servo_step_current = servo_step_valid && (servo_step_epoch == epoch) &&
+      (!servo_step_needs_en || cfg.step_en);
+
+  `MFH_ASSERT(DroppedStepCounted, $past(sw_step_valid && servo_step_current)
+                                  |-> phc_cnt_ev[CNT_STEP_DROPPED], clk_i, rst_n)
+  `MFH_ASSERT(StepEpochAgrees, $past(servo_step_valid) |-> new_sample == $past
+                               (servo_step_epoch == epoch), clk_i, rst_n)
 
 endmodule

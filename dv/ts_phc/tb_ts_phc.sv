@@ -23,40 +23,44 @@ module tb_ts_phc;
   always #1.5625 clk = ~clk;
 
   // DUT PORTS
-  mfh_ts_cfg_t                          cfg;
-  logic signed [     RATE_W-1:0]        rate;
-  logic                                 sw_valid;
-  mfh_ts_step_t                         sw_step;
-  logic                                 servo_valid;
-  mfh_ts_step_t                         servo_step;
-  logic                                 snapshot;
-  mfh_ts_time_t                         snapshot_time;
-  logic        [    EPOCH_W-1:0]        snapshot_epoch;
-  mfh_ts_bus_t                          bus;
-  logic        [    EPOCH_W-1:0]        epoch;
-  logic        [  TIME_NS_W-1:0]        time_ns;
-  logic                                 time_step;
-  logic                                 pps;
-  logic        [TS_COUNTERS-1:0]        cnt_ev;
+  mfh_ts_cfg_t                    cfg;
+  logic signed  [     RATE_W-1:0] rate;
+  logic                           sw_valid;
+  mfh_ts_step_t                   sw_step;
+  logic                           servo_valid;
+  mfh_ts_step_t                   servo_step;
+  logic         [    EPOCH_W-1:0] servo_epoch;
+  logic                           servo_needs_en;
+  logic                           snapshot;
+  mfh_ts_time_t                   snapshot_time;
+  logic         [    EPOCH_W-1:0] snapshot_epoch;
+  mfh_ts_bus_t                    bus;
+  logic         [    EPOCH_W-1:0] epoch;
+  logic         [  TIME_NS_W-1:0] time_ns;
+  logic                           time_step;
+  logic                           pps;
+  logic         [TS_COUNTERS-1:0] cnt_ev;
 
   mfh_ts_phc dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .rate_i            (rate),
-      .sw_step_valid_i   (sw_valid),
-      .sw_step_i         (sw_step),
-      .servo_step_valid_i(servo_valid),
-      .servo_step_i      (servo_step),
-      .snapshot_i        (snapshot),
-      .snapshot_o        (snapshot_time),
-      .snapshot_epoch_o  (snapshot_epoch),
-      .bus_o             (bus),
-      .epoch_o           (epoch),
-      .time_ns_o         (time_ns),
-      .time_step_o       (time_step),
-      .pps_o             (pps),
-      .cnt_ev_o          (cnt_ev)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .rate_i               (rate),
+      .sw_step_valid_i      (sw_valid),
+      .sw_step_i            (sw_step),
+      .servo_step_valid_i   (servo_valid),
+      .servo_step_i         (servo_step),
+      .servo_step_epoch_i   (servo_epoch),
+      .servo_step_needs_en_i(servo_needs_en),
+      .snapshot_i           (snapshot),
+      .snapshot_o           (snapshot_time),
+      .snapshot_epoch_o     (snapshot_epoch),
+      .bus_o                (bus),
+      .epoch_o              (epoch),
+      .time_ns_o            (time_ns),
+      .time_step_o          (time_step),
+      .pps_o                (pps),
+      .cnt_ev_o             (cnt_ev)
   );
 
   // MODEL STATE
@@ -74,6 +78,7 @@ module tb_ts_phc;
   longint unsigned time_history[$];  // expected time_ns_o of each cycle since reset
   bit step_history[$];
   longint cycles_since_reset;
+  logic [TS_COUNTERS-1:0] events_due;  // from the inputs of the cycle before
 
   // Error counts of the running test, by output
   int unsigned bus_errors;
@@ -87,6 +92,7 @@ module tb_ts_phc;
   longint unsigned rollovers_seen;
   longint unsigned pps_cycles_seen;
   longint unsigned dropped_seen;
+  longint unsigned refused_seen;  // servo steps of an older epoch or without STEP_EN
 
   function automatic void report(string what);
     if (reports < MAX_REPORTS) $display("  mismatch at %0t: %s", $time, what);
@@ -107,6 +113,13 @@ module tb_ts_phc;
     time_history.delete();
     step_history.delete();
     cycles_since_reset = 0;
+    events_due = '0;
+  endfunction
+
+  // The PHC takes the servo's step only while the sample's epoch is current,
+  // and a step that needs STEP_EN only with STEP_EN set
+  function automatic bit servo_taken();
+    return servo_valid && (servo_epoch == m_epoch[EPOCH_W-1:0]) && (!servo_needs_en || cfg.step_en);
   endfunction
 
   // floor(sec x 10^9 + ns + (frac + lead) x 2^-32) mod 2^64
@@ -125,7 +138,7 @@ module tb_ts_phc;
     bit taken;
 
     inc = longint'(cfg.inc_nominal) + longint'(rate);
-    taken = sw_valid || servo_valid;
+    taken = sw_valid || servo_taken();
     step = sw_valid ? sw_step : servo_step;
     old_sec = m_sec;
 
@@ -151,7 +164,7 @@ module tb_ts_phc;
       in_second = in_second % SEC_FRAC;
       m_sec = (m_sec + longint'(step.sec) + carry) & SEC_MASK;
     end
-    m_ns = in_second >> 32;
+    m_ns   = in_second >> 32;
     m_frac = in_second & 64'hFFFF_FFFF;
     if (taken) begin
       m_epoch = (m_epoch + 1) % 4;
@@ -182,9 +195,19 @@ module tb_ts_phc;
           bus.stamp.sec !== m_sec[SEC_W-1:0] || bus.stamp.ns !== m_ns[NS_W-1:0] ||
           bus.stamp.frac !== m_frac[31:16] || epoch !== m_epoch[EPOCH_W-1:0]) begin
         bus_errors++;
-        report($sformatf("bus step %0b epoch %0d %0d.%09d frac %h, model %0b %0d %0d.%09d %h",
-                         bus.step, bus.stamp.epoch, bus.stamp.sec, bus.stamp.ns, bus.stamp.frac,
-                         m_step, m_epoch, m_sec, m_ns, m_frac[31:16]));
+        report($sformatf(
+               "bus step %0b epoch %0d %0d.%09d frac %h, model %0b %0d %0d.%09d %h",
+               bus.step,
+               bus.stamp.epoch,
+               bus.stamp.sec,
+               bus.stamp.ns,
+               bus.stamp.frac,
+               m_step,
+               m_epoch,
+               m_sec,
+               m_ns,
+               m_frac[31:16]
+               ));
       end
 
       // The model's value and step bit of this cycle, delivered four cycles later
@@ -199,8 +222,13 @@ module tb_ts_phc;
       end
       if (time_ns !== expected_time || time_step !== expected_step) begin
         time_errors++;
-        report($sformatf("time_ns %0d step %0b, model %0d step %0b", time_ns, time_step,
-                         expected_time, expected_step));
+        report($sformatf(
+               "time_ns %0d step %0b, model %0d step %0b",
+               time_ns,
+               time_step,
+               expected_time,
+               expected_step
+               ));
       end
 
       if (pps !== (m_pps_count != 0)) begin
@@ -216,14 +244,17 @@ module tb_ts_phc;
         report("snapshot differs");
       end
 
-      expected_events = '0;
-      expected_events[CNT_SERVO_STEP] = servo_valid && !sw_valid;
-      expected_events[CNT_STEP_DROPPED] = servo_valid && sw_valid;
-      if (servo_valid && sw_valid) dropped_seen++;
-      if (cnt_ev !== expected_events) begin
+      // The step events reach the counters one cycle after the step
+      if (cnt_ev !== events_due) begin
         event_errors++;
-        report($sformatf("events %h, model %h", cnt_ev, expected_events));
+        report($sformatf("events %h, model %h", cnt_ev, events_due));
       end
+      expected_events = '0;
+      expected_events[CNT_SERVO_STEP] = servo_taken() && !sw_valid;
+      expected_events[CNT_STEP_DROPPED] = servo_taken() && sw_valid;
+      events_due = expected_events;
+      if (servo_taken() && sw_valid) dropped_seen++;
+      if (servo_valid && !servo_taken()) refused_seen++;
 
       model_advance();
       cycles_since_reset++;
@@ -243,6 +274,7 @@ module tb_ts_phc;
     rollovers_seen = 0;
     pps_cycles_seen = 0;
     dropped_seen = 0;
+    refused_seen = 0;
   endfunction
 
   function automatic int unsigned all_errors();
@@ -252,21 +284,35 @@ module tb_ts_phc;
   // A test fails on any mismatch, and also when it never reached what it is about
   task automatic finish(string name, longint unsigned need_steps = 0,
                         longint unsigned need_rollovers = 0, longint unsigned need_pps = 0,
-                        longint unsigned need_dropped = 0);
+                        longint unsigned need_dropped = 0, longint unsigned need_refused = 0);
     string failure;
     failure = "";
     if (all_errors() != 0) begin
-      failure = $sformatf("bus %0d, time_ns %0d, pps %0d, snapshot %0d, events %0d mismatches",
-                          bus_errors, time_errors, pps_errors, snap_errors, event_errors);
+      failure = $sformatf(
+          "bus %0d, time_ns %0d, pps %0d, snapshot %0d, events %0d mismatches",
+          bus_errors,
+          time_errors,
+          pps_errors,
+          snap_errors,
+          event_errors
+      );
     end else if (checked_cycles == 0) begin
       failure = "no cycle checked";
     end else if (steps_seen < need_steps || rollovers_seen < need_rollovers ||
-                 pps_cycles_seen < need_pps || dropped_seen < need_dropped) begin
-      failure = $sformatf("too little reached: %0d steps, %0d rollovers, %0d pps cycles, %0d drops",
-                          steps_seen, rollovers_seen, pps_cycles_seen, dropped_seen);
+                 pps_cycles_seen < need_pps || dropped_seen < need_dropped ||
+                 refused_seen < need_refused) begin
+      failure = $sformatf(
+          "too little reached: %0d steps, %0d rollovers, %0d pps cycles, %0d drops, %0d refused",
+          steps_seen,
+          rollovers_seen,
+          pps_cycles_seen,
+          dropped_seen,
+          refused_seen
+      );
     end
-    test_result(name, failure, $sformatf(" %0d cycles, %0d steps, %0d rollovers", checked_cycles,
-                                         steps_seen, rollovers_seen));
+    test_result(name, failure, $sformatf(
+                " %0d cycles, %0d steps, %0d rollovers", checked_cycles, steps_seen, rollovers_seen
+                ));
     clear_errors();
   endtask
 
@@ -279,7 +325,9 @@ module tb_ts_phc;
   endfunction
 
   function automatic logic signed [RATE_W-1:0] random_rate();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return RATE_W'(LIMIT);
       1: return -RATE_W'(LIMIT);
       2: return 0;
@@ -289,7 +337,9 @@ module tb_ts_phc;
   endfunction
 
   function automatic logic [INC_W-1:0] random_inc();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return INC_W'({8'd255, 32'hFFFF_FFFF});
       1: return INC_W'(LIMIT + 1);
       2: return INC_W'({8'($urandom_range(255)), 32'($urandom())});
@@ -298,7 +348,9 @@ module tb_ts_phc;
   endfunction
 
   function automatic logic [SEC_W-1:0] random_sec();
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return '0;
       1: return '1;
       2: return SEC_W'(-2);
@@ -309,7 +361,9 @@ module tb_ts_phc;
   endfunction
 
   function automatic logic [NS_W-1:0] random_ns();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return '0;
       1: return NS_W'(NS_SEC - 1);
       2: return NS_W'(NS_SEC - 1 - $urandom_range(300));
@@ -319,7 +373,9 @@ module tb_ts_phc;
   endfunction
 
   function automatic logic [FRAC_W-1:0] random_frac();
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: return '0;
       1: return '1;
       2: return FRAC_W'(-$urandom_range(1000));
@@ -337,12 +393,14 @@ module tb_ts_phc;
   endfunction
 
   task automatic idle_inputs();
-    rate        = 0;
-    sw_valid    = 1'b0;
-    sw_step     = '0;
-    servo_valid = 1'b0;
-    servo_step  = '0;
-    snapshot    = 1'b0;
+    rate           = 0;
+    sw_valid       = 1'b0;
+    sw_step        = '0;
+    servo_valid    = 1'b0;
+    servo_step     = '0;
+    servo_epoch    = '0;
+    servo_needs_en = 1'b0;
+    snapshot       = 1'b0;
   endtask
 
   task automatic reset_dut(int cycles = 3);
@@ -355,10 +413,16 @@ module tb_ts_phc;
   // Sets the PHC from software in the next cycle and waits for it
   task automatic set_time(logic [SEC_W-1:0] sec, logic [NS_W-1:0] ns, logic [FRAC_W-1:0] frac);
     sw_valid = 1'b1;
-    sw_step = '{set: 1'b1, sec: sec, ns: ns, frac: frac};
+    sw_step  = '{set: 1'b1, sec: sec, ns: ns, frac: frac};
     @(negedge clk);
     sw_valid = 1'b0;
   endtask
+
+  // Servo steps of an older epoch and steps that need STEP_EN, in percent of
+  // the servo's steps, and STEP_EN changed at random in every cycle
+  int stale_percent = 0;
+  int needs_en_percent = 0;
+  bit random_step_en = 1'b0;
 
   // Random cycles: rate held for a random run or changed every cycle, steps of
   // either source at random, snapshots at random
@@ -388,6 +452,11 @@ module tb_ts_phc;
       end
       sw_step = random_step(1'b1);
       servo_step = random_step(1'b0);
+      servo_epoch = m_epoch[EPOCH_W-1:0];
+      if ($urandom_range(99) < stale_percent)
+        servo_epoch = servo_epoch + EPOCH_W'($urandom_range(3, 1));
+      servo_needs_en = $urandom_range(99) < needs_en_percent;
+      if (random_step_en) cfg.step_en = $urandom_range(1);
       // Keep the time near a second boundary, so that counting rolls over often
       if (near_boundary && !sw_valid && $urandom_range(30) == 0) begin
         sw_valid = 1'b1;
@@ -447,14 +516,15 @@ module tb_ts_phc;
     set_time('1, NS_W'(NS_SEC - 100), '0);
     repeat (100) @(negedge clk);
     servo_valid = 1'b1;
-    servo_step = '{set: 1'b0, sec: '1, ns: NS_W'(NS_SEC - 1), frac: '1};  // -2^-32 ns
+    servo_step  = '{set: 1'b0, sec: '1, ns: NS_W'(NS_SEC - 1), frac: '1};  // -2^-32 ns
+    servo_epoch = m_epoch[EPOCH_W-1:0];
     @(negedge clk);
     servo_valid = 1'b0;
     sw_valid = 1'b1;
     sw_step = '{set: 1'b0, sec: '1, ns: '0, frac: '0};  // -1 s
     @(negedge clk);
     sw_valid = 1'b0;
-    sw_step = '{set: 1'b0, sec: SEC_W'(2), ns: NS_W'(NS_SEC - 1), frac: '1};
+    sw_step  = '{set: 1'b0, sec: SEC_W'(2), ns: NS_W'(NS_SEC - 1), frac: '1};
     sw_valid = 1'b1;
     @(negedge clk);
     sw_valid = 1'b0;
@@ -469,6 +539,21 @@ module tb_ts_phc;
     reset_dut();
     run_random(5000, 30, 60, 0, 1);
     finish("ts_phc_sw_and_servo_same_cycle", 200, 0, 0, 200);
+  endtask
+
+  // Servo steps of an older epoch are never taken, and a step that needs
+  // STEP_EN only with it set, also when software's step meets them
+  task automatic test_servo_step_checks();
+    cfg_defaults();
+    reset_dut();
+    stale_percent = 30;
+    needs_en_percent = 50;
+    random_step_en = 1'b1;
+    run_random(10000, 30, 30, 0, 1);
+    stale_percent = 0;
+    needs_en_percent = 0;
+    random_step_en = 1'b0;
+    finish("ts_phc_servo_step_checks", 1000, 0, 0, 100, 500);
   endtask
 
   // Pulse width, a new second during a pulse, steps during a pulse, width 0
@@ -487,7 +572,7 @@ module tb_ts_phc;
     set_time(SEC_W'(20), NS_W'(NS_SEC - 30), '0);
     repeat (15) @(negedge clk);
     sw_valid = 1'b1;
-    sw_step = '{set: 1'b0, sec: SEC_W'(1), ns: '0, frac: '0};
+    sw_step  = '{set: 1'b0, sec: SEC_W'(1), ns: '0, frac: '0};
     @(negedge clk);
     sw_valid = 1'b0;
     repeat (60) @(negedge clk);
@@ -550,6 +635,7 @@ module tb_ts_phc;
     test_steps_random();
     test_seconds_wrap();
     test_same_cycle();
+    test_servo_step_checks();
     test_pps();
     test_time_ns();
     test_reset_mid_run();

@@ -38,32 +38,41 @@ module tb_ts_servo;
   logic           [     RATE_W-1:0] rate_wdata = '0;
   logic signed    [     RATE_W-1:0] rate;
   mfh_ts_state_e                    state;
-  logic                             step_valid;
+  logic                             step_request;
   mfh_ts_step_t                     step;
+  logic           [    EPOCH_W-1:0] step_epoch;
+  logic                             step_needs_en;
+  logic                             step_valid;  // the request the PHC takes
   mfh_ts_last_t                     last;
   logic                             new_sample;
   logic                             pd_valid;
   logic           [TS_COUNTERS-1:0] cnt_ev;
 
   mfh_ts_servo dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .sample_valid_i    (sample_valid),
-      .sample_i          (sample),
-      .sync_timeout_i    (sync_timeout),
-      .epoch_i           (epoch),
-      .rate_write_i      (rate_write),
-      .rate_wdata_i      (rate_wdata),
-      .rate_o            (rate),
-      .state_o           (state),
-      .servo_step_valid_o(step_valid),
-      .servo_step_o      (step),
-      .last_o            (last),
-      .new_sample_o      (new_sample),
-      .pd_valid_o        (pd_valid),
-      .cnt_ev_o          (cnt_ev)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .sample_valid_i       (sample_valid),
+      .sample_i             (sample),
+      .sync_timeout_i       (sync_timeout),
+      .epoch_i              (epoch),
+      .rate_write_i         (rate_write),
+      .rate_wdata_i         (rate_wdata),
+      .rate_o               (rate),
+      .state_o              (state),
+      .servo_step_valid_o   (step_request),
+      .servo_step_o         (step),
+      .servo_step_epoch_o   (step_epoch),
+      .servo_step_needs_en_o(step_needs_en),
+      .last_o               (last),
+      .new_sample_o         (new_sample),
+      .pd_valid_o           (pd_valid),
+      .cnt_ev_o             (cnt_ev)
   );
+
+  // The PHC drops a request of an older epoch, and one that needs STEP_EN
+  // while it is clear
+  assign step_valid = step_request && (step_epoch == epoch) && (!step_needs_en || cfg.step_en);
 
   // ARITHMETIC
   function automatic wide_t floor_div(wide_t a, wide_t b);
@@ -342,6 +351,10 @@ module tb_ts_servo;
       step_seen = step;
       step_last = step;
       if (!busy) error("step request with no sample in processing");
+    end
+    if (step_request && busy && (step_epoch !== current.s.epoch)) begin
+      error($sformatf(
+            "step request with epoch %0d, its sample's is %0d", step_epoch, current.s.epoch));
     end
 
     // Sample reports. A sample is dropped when its epoch has gone at its

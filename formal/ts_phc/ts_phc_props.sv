@@ -2,15 +2,17 @@
 module ts_phc_props
   import mfh_ts_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input mfh_ts_cfg_t              cfg_i,
-    input logic signed [RATE_W-1:0] rate_i,
-    input logic                     sw_step_valid_i,
-    input mfh_ts_step_t             sw_step_i,
-    input logic                     servo_step_valid_i,
-    input mfh_ts_step_t             servo_step_i,
-    input logic                     snapshot_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input mfh_ts_cfg_t                cfg_i,
+    input logic signed  [ RATE_W-1:0] rate_i,
+    input logic                       sw_step_valid_i,
+    input mfh_ts_step_t               sw_step_i,
+    input logic                       servo_step_valid_i,
+    input mfh_ts_step_t               servo_step_i,
+    input logic         [EPOCH_W-1:0] servo_step_epoch_i,
+    input logic                       servo_step_needs_en_i,
+    input logic                       snapshot_i
 );
 
   // RESET
@@ -26,8 +28,11 @@ module ts_phc_props
   // The rate stays inside the specification's clamp, the nominal increment
   // above it, and every step value is in floor form
   RateInLimit :
-  assume property (@(posedge clk_i) ((rate_i <= $signed(RATE_LIMIT_MAX))
-      && (rate_i >= -$signed(RATE_LIMIT_MAX))));
+  assume property (@(posedge clk_i) ((rate_i <= $signed(
+      RATE_LIMIT_MAX
+  )) && (rate_i >= -$signed(
+      RATE_LIMIT_MAX
+  ))));
   IncAboveLimit :
   assume property (@(posedge clk_i) (cfg_i.inc_nominal > INC_W'(RATE_LIMIT_MAX)));
   SwStepFloor :
@@ -46,23 +51,25 @@ module ts_phc_props
   logic         [TS_COUNTERS-1:0] cnt_ev;
 
   mfh_ts_phc dut (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .rate_i            (rate_i),
-      .sw_step_valid_i   (sw_step_valid_i),
-      .sw_step_i         (sw_step_i),
-      .servo_step_valid_i(servo_step_valid_i),
-      .servo_step_i      (servo_step_i),
-      .snapshot_i        (snapshot_i),
-      .snapshot_o        (snapshot),
-      .snapshot_epoch_o  (snapshot_epoch),
-      .bus_o             (bus),
-      .epoch_o           (epoch),
-      .time_ns_o         (time_ns),
-      .time_step_o       (time_step),
-      .pps_o             (pps),
-      .cnt_ev_o          (cnt_ev)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .rate_i               (rate_i),
+      .sw_step_valid_i      (sw_step_valid_i),
+      .sw_step_i            (sw_step_i),
+      .servo_step_valid_i   (servo_step_valid_i),
+      .servo_step_i         (servo_step_i),
+      .servo_step_epoch_i   (servo_step_epoch_i),
+      .servo_step_needs_en_i(servo_step_needs_en_i),
+      .snapshot_i           (snapshot_i),
+      .snapshot_o           (snapshot),
+      .snapshot_epoch_o     (snapshot_epoch),
+      .bus_o                (bus),
+      .epoch_o              (epoch),
+      .time_ns_o            (time_ns),
+      .time_step_o          (time_step),
+      .pps_o                (pps),
+      .cnt_ev_o             (cnt_ev)
   );
 
   // OBSERVER
@@ -75,8 +82,13 @@ module ts_phc_props
   logic                   prev_taken_q;
   logic [    EPOCH_W-1:0] prev_epoch_q;
   logic [IN_SECOND_W-1:0] in_second;
+  logic                   servo_taken;
 
+  // The servo's step counts only with the sample's epoch still current, and
+  // a later step only with STEP_EN
   assign in_second = {dut.ns_q, dut.frac_q};
+  assign servo_taken = servo_step_valid_i && (servo_step_epoch_i == epoch) &&
+      (!servo_step_needs_en_i || cfg_i.step_en);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,7 +101,7 @@ module ts_phc_props
       started_q        <= 1'b1;
       prev_sec_q       <= dut.sec_q;
       prev_in_second_q <= in_second;
-      prev_taken_q     <= sw_step_valid_i || servo_step_valid_i;
+      prev_taken_q     <= sw_step_valid_i || servo_taken;
       prev_epoch_q     <= dut.epoch_q;
     end
   end

@@ -2,15 +2,15 @@
 module ts_servo_clamp
   import mfh_ts_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input mfh_ts_cfg_t                   cfg_i,
-    input logic                          sample_valid_i,
-    input mfh_ts_sample_t                sample_i,
-    input logic                          sync_timeout_i,
-    input logic           [ EPOCH_W-1:0] epoch_i,
-    input logic                          rate_write_i,
-    input logic           [  RATE_W-1:0] rate_wdata_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input mfh_ts_cfg_t                  cfg_i,
+    input logic                         sample_valid_i,
+    input mfh_ts_sample_t               sample_i,
+    input logic                         sync_timeout_i,
+    input logic           [EPOCH_W-1:0] epoch_i,
+    input logic                         rate_write_i,
+    input logic           [ RATE_W-1:0] rate_wdata_i
 );
 
   localparam int unsigned WIDE_W = RATE_W + 2;
@@ -39,29 +39,33 @@ module ts_servo_clamp
   mfh_ts_state_e                   state;
   logic                            step_valid;
   mfh_ts_step_t                    step;
+  logic          [    EPOCH_W-1:0] step_epoch;
+  logic                            step_needs_en;
   mfh_ts_last_t                    last;
   logic                            new_sample;
   logic                            pd_valid;
   logic          [TS_COUNTERS-1:0] cnt_ev;
 
   mfh_ts_servo dut (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .sample_valid_i    (sample_valid_i),
-      .sample_i          (sample_i),
-      .sync_timeout_i    (sync_timeout_i),
-      .epoch_i           (epoch_i),
-      .rate_write_i      (rate_write_i),
-      .rate_wdata_i      (rate_wdata_i),
-      .rate_o            (rate),
-      .state_o           (state),
-      .servo_step_valid_o(step_valid),
-      .servo_step_o      (step),
-      .last_o            (last),
-      .new_sample_o      (new_sample),
-      .pd_valid_o        (pd_valid),
-      .cnt_ev_o          (cnt_ev)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .sample_valid_i       (sample_valid_i),
+      .sample_i             (sample_i),
+      .sync_timeout_i       (sync_timeout_i),
+      .epoch_i              (epoch_i),
+      .rate_write_i         (rate_write_i),
+      .rate_wdata_i         (rate_wdata_i),
+      .rate_o               (rate),
+      .state_o              (state),
+      .servo_step_valid_o   (step_valid),
+      .servo_step_o         (step),
+      .servo_step_epoch_o   (step_epoch),
+      .servo_step_needs_en_o(step_needs_en),
+      .last_o               (last),
+      .new_sample_o         (new_sample),
+      .pd_valid_o           (pd_valid),
+      .cnt_ev_o             (cnt_ev)
   );
 
   // CLAMPS
@@ -70,7 +74,7 @@ module ts_servo_clamp
   assign limit = (cfg_i.rate_limit > RATE_LIMIT_MAX) ? RATE_MAX : WIDE_W'(cfg_i.rate_limit);
 
   function automatic logic in_limit(input logic signed [RATE_W-1:0] value,
-                                  input logic signed [WIDE_W-1:0] bound);
+                                    input logic signed [WIDE_W-1:0] bound);
     return (WIDE_W'(value) <= bound) && (WIDE_W'(value) >= -bound);
   endfunction
 
@@ -101,6 +105,8 @@ module ts_servo_clamp
                                     (WIDE_W'(dut.integral_new_q) == -limit) && (limit != '0)));
 
   logic unused_outputs;
-  assign unused_outputs = ^{state, step_valid, step, last, new_sample, pd_valid, cnt_ev};
+  assign unused_outputs = ^{
+      state, step_valid, step, step_epoch, step_needs_en, last, new_sample, pd_valid, cnt_ev
+  };
 
 endmodule
