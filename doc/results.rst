@@ -501,9 +501,9 @@ array over 4,096 bits, a latch or a figure it cannot read. The core has no
 macros. Its units are kept as modules of their own, as in ``mfh_top``.
 
 We ran ``make synth-ts SYN_CORES=2`` on the final tree of the core, with the
-sm paired at the report, at a load average of about 9. It took 6 minutes.
-We ran it again on the same RTL for the gate-level run, beside two layout
-runs, and it took 6 min 37 s and gave the same figures.
+merge's output registers reset and the servo's step checked in the PHC,
+beside two layout runs at a load average of about 9. It took 7 min 19 s,
+6 min 14 s of it in Yosys. The figures below are from that run.
 
 .. list-table:: make synth-ts
    :header-rows: 1
@@ -511,17 +511,17 @@ runs, and it took 6 min 37 s and gave the same figures.
    * - figure
      - value
    * - standard cells
-     - 71,978
+     - 72,004
    * - standard-cell area
-     - 10,351.7 um2
+     - 10,337.6 um2
    * - flops
-     - 11,908
+     - 11,910
    * - worst setup slack at WC
-     - +668.4 ps
+     - +612.3 ps
    * - worst hold slack at WC
      - +47.2 ps
    * - worst setup slack at BC
-     - +951.5 ps
+     - +923.2 ps
    * - worst hold slack at BC
      - +10.8 ps
 
@@ -534,33 +534,33 @@ runs, and it took 6 min 37 s and gave the same figures.
      - flops
      - largest flop array (bits)
    * - ``mfh_ts_phc`` (``u_phc``)
-     - 8,386
-     - 1,056.7
-     - 627
+     - 8,276
+     - 1,041.5
+     - 629
      - ``group_q``, 192
    * - ``mfh_ts_proto`` (``u_proto``)
-     - 7,064
-     - 1,344.6
+     - 7,106
+     - 1,349.4
      - 2,389
      - ``sample_q``, 354
    * - ``mfh_ts_regs`` (``u_regs``)
-     - 14,227
-     - 1,967.6
+     - 14,017
+     - 1,949.6
      - 2,327
      - ``cfg_q``, 812
    * - ``mfh_ts_rx`` (``u_rx``)
-     - 9,903
-     - 1,494.9
+     - 9,791
+     - 1,484.2
      - 1,989
      - ``record_hdr_q``, 480
    * - ``mfh_ts_servo`` (``u_servo``)
-     - 23,090
-     - 3,114.8
+     - 23,359
+     - 3,133.4
      - 2,876
      - ``queue_q``, 708
    * - ``mfh_ts_tx`` (``u_tx``)
-     - 8,901
-     - 1,325.4
+     - 9,048
+     - 1,331.9
      - 1,698
      - ``out_data_q``, 512
    * - ``mfh_ts_top`` (own logic)
@@ -571,9 +571,9 @@ runs, and it took 6 min 37 s and gave the same figures.
 
 As in ``mfh_top``, the worst setup path is the APB read multiplexer of the
 registers, from ``paddr_i`` to ``prdata_o`` between the 30% port budgets. The
-PHC's count and step loop closes on its own with +1,396.2 ps into the
-seconds and +1,495.8 ps into the nanoseconds at WC, from the nominal
-increment in the registers through the carry-select adders. We read these two
+PHC's count and step loop, with the epoch and ``STEP_EN`` checks of the
+servo's step in its step select, closes on its own with +1,372.8 ps into the
+seconds and +1,475.4 ps into the nanoseconds at WC. We read these two
 figures from the same netlist with a one-off OpenSTA query, which is not part
 of the target.
 
@@ -975,7 +975,7 @@ unit has changed since (the ring's allocation answer).
 Time-sync core
 ~~~~~~~~~~~~~~
 
-The core has 71,978 cells (``make synth-ts``), over the 40,000 of one
+The core has 72,004 cells (``make synth-ts``), over the 40,000 of one
 layout, so ``make pnr`` lays it out unit by unit as well, from the same
 ``syn/config.mk`` and ``syn/constraints.sdc``. Each of its six units is a
 layout unit of its own. Both blocks have a ``u_regs``, so the core's layout
@@ -993,7 +993,9 @@ when a unit of the core is in no layout unit or has 40,000 cells or more. It
 passes. ``make pnr-synth-ts_<instance>`` synthesizes one unit as ``make
 pnr`` builds it and checks its cells against 40,000. We ran all six, one at
 a time with ``SYN_CORES=2`` beside two layout runs, in 42 to 129 s each, and
-all six pass. The ports are counted from each unit's own netlist.
+all six pass. After the changes to the PHC, the merge and the servo we ran
+those three again (54 to 141 s), and the table gives their new figures. The
+ports are counted from each unit's own netlist.
 
 .. list-table:: Layout units of the time-sync core
    :header-rows: 1
@@ -1006,37 +1008,37 @@ all six pass. The ports are counted from each unit's own netlist.
      - core utilization
    * - ``ts_u_phc``
      - ``mfh_ts_phc``
-     - 8,386
-     - 8,386
-     - 1,373
+     - 8,276
+     - 8,395
+     - 1,376
      - 40%
    * - ``ts_u_rx``
      - ``mfh_ts_rx``
-     - 9,903
+     - 9,791
      - 9,822
      - 1,783
      - 35%
    * - ``ts_u_tx``
      - ``mfh_ts_tx``
-     - 8,901
-     - 8,964
+     - 9,048
+     - 9,050
      - 2,267
      - 20%
    * - ``ts_u_proto``
      - ``mfh_ts_proto``
-     - 7,064
+     - 7,106
      - 7,029
      - 1,590
      - 40%
    * - ``ts_u_servo``
      - ``mfh_ts_servo``
-     - 23,090
-     - 23,203
-     - 1,989
+     - 23,359
+     - 23,185
+     - 1,992
      - 40%
    * - ``ts_u_regs``
      - ``mfh_ts_regs``
-     - 14,227
+     - 14,017
      - 13,949
      - 1,864
      - 40%
@@ -1096,7 +1098,15 @@ We removed them in the RTL:
   says (Counters). Design review row T9 gives the reason.
 
 ``make synth-ts-paths`` now finds no feed-through between the core's units
-and no path through two or more boundaries, and passes (26 s).
+and no path through two or more boundaries, and passes (30 s).
+
+``make gls-ts`` runs one exchange on the netlist of ``make synth-ts``,
+started from X (test plan, Gate-level run of the core). Its first run found
+``m_axis_tlast_o`` and ``m_axis_tuser_o`` unknown from reset until the first
+transmit beat, because the merge's registers for ``tkeep``, ``tlast`` and
+``tuser`` had no reset. They are reset now, and on the netlist of 72,004
+cells the run passes with every control output known from cycle 4, in
+reset.
 
 Formal proofs
 -------------
@@ -1658,6 +1668,12 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
 The play-out and timebase rows were run again after the downlink changes
 (``python3 dv/mutants/run.py --jobs 1 --units playout``, then ``timebase``).
 The other rows of this table are from the earlier run with ``--jobs 2``.
+
+After the merge's output registers were given a reset and the servo's step
+checks moved into the PHC, the rows on those files were run again with
+``JOBS=2 python3 dv/mutants/run.py --ids m57 m59 m60 m61 m62 m63 m64 m67
+--jobs 2``. Each still applies by its old text, and each has the outcome
+above, caught the same way (5 killed, 3 proved equivalent).
 
 The rows of the fourth and fifth draws were run on the present RTL with
 ``JOBS=2 python3 dv/mutants/run.py --timeout 2400 --ids m46 ... m55 m71``, and

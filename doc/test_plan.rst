@@ -1495,7 +1495,7 @@ Gate-level run of the core
 
 ``make gls-ts`` runs one case, ``gls_ts_one_exchange``, on the netlist that
 ``make synth-ts`` writes (``build/syn_ts/results/asap7/mfh_ts_top/base/1_2_yosys.v``,
-71,978 cells) in Icarus Verilog, started from X, with the ASAP7 RVT cell
+72,004 cells) in Icarus Verilog, started from X, with the ASAP7 RVT cell
 models of ``make gls``. The core has no macros. ``make gls-ts-rtl`` runs the
 same testbench (``dv/gls/mfh_gls_ts_tb.sv``) on the RTL in Verilator, where it
 is two-state, so its unknown checks mean something only in the gate-level
@@ -1567,23 +1567,23 @@ two, and the TX latency subtracted instead of added. The first failed on
      - result
      - time
    * - ``make gls-ts``, ``gls_ts_one_exchange`` on the netlist of
-       ``make synth-ts`` (71,978 cells)
-     - fail: ``m_axis_tlast_o`` and ``m_axis_tuser_o`` unknown from cycle 4,
-       in reset, to cycle 45, the cycle before the first transmit beat.
-       Every other check passes (536 cycles, 42 errors, all of them those
-       cycles)
-     - 70 s, 12 s of it to build, beside two layout runs
+       ``make synth-ts`` (72,004 cells)
+     - pass, 536 cycles, every control output known from cycle 4 (reset
+       released in cycle 13), servo step 30 cycles after the Sync's last
+       beat
+     - 76 s, 18 s of it to build, beside two layout runs
    * - ``make gls-ts-rtl``, the same bench on the RTL
      - pass, 536 cycles
      - about 1 min with the Verilator build
 
-The merge's output registers for ``tlast`` and ``tuser`` (``out_last_q``
-and ``out_user_q`` in ``mfh_ts_tx``) have no reset, and only ``out_valid_q``
-is reset. They therefore hold X until the first beat is loaded. A MAC that
-reads them only with ``m_axis_tvalid_o`` high sees correct values, but the
-release rule asks for every control output known after reset, and the
-scheduler's egress resets the same outputs. The design has not been changed
-for the check. ``gls_ts_one_exchange`` is in ``dv/known_failures.txt``.
+The first run on the netlist failed. ``m_axis_tlast_o`` and
+``m_axis_tuser_o`` were unknown from cycle 4, in reset, to cycle 45, the
+cycle before the first transmit beat, and every other check passed (42
+errors, all of them those cycles). The merge's registers for ``tkeep``,
+``tlast`` and ``tuser`` (``out_keep_q``, ``out_last_q``, ``out_user_q`` and
+their skid copies in ``mfh_ts_tx``) had no reset, so they held X until the
+first beat was loaded. They are now reset, as in the scheduler's egress,
+and the data registers are not.
 
 The run is short on purpose. It has no VLAN tag, no backpressure, no rate
 change (the PI loop never runs, because the one offset steps the PHC), no

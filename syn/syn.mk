@@ -63,7 +63,7 @@ PNR_FLOOR_u_regs        := CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 1 
 PNR_FLOOR_u_ul_ctx      := CORE_UTILIZATION=35
 
 # TIME-SYNC CORE LAYOUT UNITS
-# The core has 71,978 cells, so each of its units is laid out alone as well.
+# The core has 72,004 cells, so each of its units is laid out alone as well.
 # Both blocks have a u_regs, so the core's layout units are named ts_<instance>.
 # The rules build them from the core's file list, without the carrier
 # parameter, and make synth-ts-units strips the prefix to find each instance

@@ -236,18 +236,18 @@ synth-units`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit, top-level and integration tests of the core | all pass | 123 passed, 0 failed (42 top-level, 1 integration with the scheduler, 80 unit) | make test |
+| unit, top-level and integration tests of the core | all pass | 124 passed, 0 failed (42 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
 | RX and TX timestamp error against the exact line time, random phases, tagged and untagged | one phase step (12.2 ps) plus the interpolation error (3.1 ps at the clamp) and 2^-16 ns rounding | -2.4 to +13.9 ps at the rate clamp, 0 to 12.4 ps elsewhere | make test-ts |
 | time error in every cycle from the 128th Sync, -50, 0 (asymmetric link) and +50 ppm, links of 0.5 and 50 us, noise of plus or minus 0.25 ns | under 1 ns | 0.13 to 0.38 ns over the eight closed-loop cases (a symmetric link at 0 ppm is not run) | make test-ts |
 | LOCKED after the first Sync | within 64 Syncs | 10 to 26 Sync intervals | make test-ts |
 | power-up with the PHC at 0 and the master at 1.7e9 s, no SET | locks | LOCKED after 12 Sync intervals, time error at most 0.219 ns | make test-ts |
 | first downlink beats on the exact cycle of their instant under the core's PHC, and a servo step abandoning the schedule | all, resumes | pass | make test-ts-int |
-| worst setup slack at the slow corner, whole core, after synthesis | 0 or more | +668.4 ps (71,978 cells) | make synth-ts |
+| worst setup slack at the slow corner, whole core, after synthesis | 0 or more | +612.3 ps (72,004 cells) | make synth-ts |
 | largest flop array | at most 4,096 bits | 812 bits (register configuration) | make synth-ts |
-| every layout unit of the core under 40,000 cells | all 6 | all 6, the largest the servo with 23,203 cells alone | make synth-ts-units, make pnr-synth-ts_u_servo |
-| paths between flops through two or more layout units | none | 6, on the servo's step and the step counters | make synth-ts-paths |
+| every layout unit of the core under 40,000 cells | all 6 | all 6, the largest the servo with 23,185 cells alone | make synth-ts-units, make pnr-synth-ts_u_servo |
+| paths between flops through two or more layout units | none | none (6 before the PHC took over the servo's step checks) | make synth-ts-paths |
 | every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | not run | make pnr |
-| netlist from X: control outputs known after reset, one top-level case passes | pass | fail: `m_axis_tlast_o` and `m_axis_tuser_o` unknown until the first transmit beat, every other check of `gls_ts_one_exchange` passes (536 cycles) | make gls-ts |
+| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_ts_one_exchange`, control outputs known from cycle 4 (in reset), 536 cycles | make gls-ts |
 | PHC nanoseconds below 10^9, time rising except in step cycles, step bit exactly then | proved | proved, unbounded (k-induction) | make formal-ts-phc |
 | TX merge loses, duplicates or reorders no egress beat, no Delay_Req inside a frame | proved | proved, unbounded (k-induction, depth 6) | make formal-ts-tx |
 | a TX report and a Delay_Resp taken only for the outstanding Delay_Req | proved | proved, unbounded (k-induction, depth 2) | make formal-ts-proto |
@@ -256,7 +256,7 @@ synth-units`).
 | planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, 26 min 40 s on one make at a time (JOBS=2) | make mutants |
 
 `make pnr` lays the core out unit by unit as well, from the same config and
-SDC, because it has 71,978 cells. Its six units are the layout units
+SDC, because it has 72,004 cells. Its six units are the layout units
 `ts_u_phc`, `ts_u_rx`, `ts_u_tx`, `ts_u_proto`, `ts_u_servo` and `ts_u_regs`
 (`TS_PNR_UNITS` in `syn/syn.mk`), named with a `ts_` prefix because both
 blocks have a `u_regs`, and `make pnr-ts_u_servo` and so on runs one. The
@@ -333,23 +333,12 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   macro shows then. The core's run (`make gls-ts`) is zero-delay on the
   netlist of `make synth-ts` in the same way, and runs one exchange without
   a VLAN tag, backpressure, a rate change or error frames.
-- Time-sync core: it has not been laid out. It has 71,978 cells after
+- Time-sync core: it has not been laid out. It has 72,004 cells after
   synthesis, over the 40,000 of a layout unit, so the architecture's target
   of `make pnr` on the whole core as one unit is not met. It is split into
   six layout units, each under 40,000 cells, but `make pnr` has not been run
   on any of them, because the machine's layout runs were taken. Its timing
   is known only from `make synth-ts`, with ideal clocks and wires.
-- Time-sync core: `make synth-ts-paths` fails. The servo's step valid depends
-  combinationally on the PHC's epoch and on the configuration, and the PHC's
-  `SERVO_STEP` and `STEP_DROPPED` events on the servo's step and software's,
-  so 6 paths between flops cross two or more layout units. A layout by unit
-  times each part of them only against the port budgets.
-- Time-sync core: `make gls-ts` fails. Started from X, the netlist keeps
-  `m_axis_tlast_o` and `m_axis_tuser_o` unknown through reset and until the
-  first transmit beat (cycle 45 of the run), because the merge's output
-  registers for them (`out_last_q`, `out_user_q` in `mfh_ts_tx`) have no
-  reset. Every other check of the case passes on the netlist. The test is
-  listed in `dv/known_failures.txt`.
 - Time-sync core: the epoch is a 2-bit count of steps, so an exchange that
   spans four or more steps is not seen as older. With `SYNC_TIMEOUT` at 0, a
   two-step Sync whose Follow_Up is lost stays held, and can pair with the
