@@ -560,6 +560,123 @@ task t_ul_overrun_at_start();
   expect_counter(C_UL_LATE, 0);
 endtask
 
+// The combiner starts symbol n + 2 in cycle b = f + gap, where f is the cycle
+// in which pending symbol n is freed at expiry, so that n + 2 falls on n's
+// slot. A commit raises the deadlines and UL_TX_OPEN after n was allocated,
+// so n's sections still fit their deadline but cannot start before f, and
+// the symbols after n send late in their own symbol. Up to f the first beat
+// finds n in the slot and drops it as an overrun. From f + 1 the slot is
+// free and n's sections count late at expiry.
+task t_ul_first_beat_at_expiry(int gap);
+  tb_cfg a, b;
+  tb_sym t, n0, m;
+  tb_sym described[$], sent[$];
+  int k, f, j0, late, overrun;
+  int old_deadline = 12000;
+  int comb_ns = 11000;  // combiner start after S, a symbol completes before UL_TX_OPEN
+  bit stop;
+  a = ul_cfg(16, 4, 4800);
+  set_deadlines(a, old_deadline);
+  b = a.copy();
+  set_deadlines(b, 14000);
+  b.w[W_UL_TX_OPEN] = 12600;
+  if (a.check_code() != 0 || b.check_code(a) != 0)
+    bench_error($sformatf("sets refused by the check, codes %0d and %0d", a.check_code(),
+                          b.check_code(a)));
+  tready_mode = TREADY_HIGH;
+  bring_up(a);
+  k = int'(a.k_res());
+  t = sym(enable_q, enable_i);
+  while (cycle_at(t.w_ns) - 4 <= vif.cyc) t = sym_after(t);
+
+  // two sections per symbol while the second set is committed
+  stop = 0;
+  fork
+    while (!stop) begin
+      wait_cycle(cycle_at(t.w_ns) - 4);
+      ul_describe(t, 0, 0, 0, 4);
+      ul_describe(t, 1, 0, 4, 4);
+      described.push_back(t);
+      t = sym_after(t);
+    end
+    begin
+      wait_cycles(2000);
+      commit_ok(b);
+      stop = 1;
+    end
+  join
+
+  // n is the last symbol whose context was allocated under the first set
+  j0 = -1;
+  foreach (described[j]) begin
+    int w = cycle_at(described[j].w_ns);
+    if (w >= commit_busy_seen - 8 && w <= commit_idle_seen + 8)
+      bench_error($sformatf("the window of symbol %0d opened while the commit resolved",
+                            described[j].label));
+    if (w < commit_busy_seen - 8) j0 = j;
+  end
+  if (j0 < 0) begin
+    bench_error("no symbol was allocated under the first set");
+    return;
+  end
+  while (described.size() < j0 + 3) begin
+    wait_cycle(cycle_at(t.w_ns) - 4);
+    ul_describe(t, 0, 0, 0, 4);
+    ul_describe(t, 1, 0, 4, 4);
+    described.push_back(t);
+    t = sym_after(t);
+  end
+  n0 = described[j0];
+  f = cycle_at(n0.s_ns + old_deadline) - 1;
+  $display("INFO %s symbol %0d is freed at expiry in cycle %0d, symbol %0d starts in cycle %0d",
+           test_name, n0.label, f, described[j0+2].label, f + gap);
+  if (f + gap - 2 * k <= vif.cyc + 4) bench_error("the combiner cannot start n in time");
+
+  // n, n + 1 and n + 2 back to back, n + 2 on n's slot
+  comb_send(n0, f + gap - 2 * k, -1, 1);
+  comb_send(described[j0+1], f + gap - k, -1, 1);
+  comb_send(described[j0+2], f + gap, -1, 1);
+  sent.push_back(described[j0+1]);
+  sent.push_back(described[j0+2]);
+
+  // four more symbols show that every context and slot turns over
+  m = described[j0+2];
+  for (int i = 0; i < 4; i++) begin
+    bit seen = 0;
+    m = sym_after(m);
+    foreach (described[j]) if (described[j].label == m.label) seen = 1;
+    if (!seen) begin
+      wait_cycle(cycle_at(m.w_ns) - 4);
+      ul_describe(m, 0, 0, 0, 4);
+      ul_describe(m, 1, 0, 4, 4);
+      described.push_back(m);
+    end
+    comb_send(m, cycle_at(m.s_ns + comb_ns));
+    sent.push_back(m);
+  end
+  ul_wait_done(m);
+
+  if (ul_frames_of(n0.label) != 0 || ul_frames_of(n0.label, 1) != 0)
+    bench_error($sformatf("symbol %0d sent %0d good and %0d killed frames, expected none",
+                          n0.label, ul_frames_of(n0.label), ul_frames_of(n0.label, 1)));
+  foreach (sent[j])
+  if (ul_frames_of(sent[j].label) != 2 || ul_frames_of(sent[j].label, 1) != 0)
+    bench_error($sformatf("symbol %0d sent %0d good and %0d killed frames, expected 2 and 0",
+                          sent[j].label, ul_frames_of(sent[j].label),
+                          ul_frames_of(sent[j].label, 1)));
+
+  // every described symbol without combiner data counts its two sections late
+  overrun = (gap <= 0) ? 2 : 0;
+  late = 2 * (described.size() - sent.size()) - overrun;
+  read_counters();
+  expect_counter(C_UL_OVERRUN, overrun);
+  expect_counter(C_UL_LATE, late);
+  expect_counter(C_UL_PACKETS, 2 * sent.size());
+  expect_counter(C_UL_KILLED, 0);
+  expect_counter(C_UL_INCOMPLETE, 0);
+  expect_counter(C_RX_CONFLICT, 0);
+endtask
+
 // UL descriptors around a repeated first beat in cycle b, which frees the
 // context of the filling symbol in b + 1. A descriptor is decided three
 // cycles after its beat, so the one at b - 3 is stored and every one from
@@ -1038,6 +1155,13 @@ task run_concurrent_test(string name);
     "top_ul_first_after_last_column": t_ul_first_after_last_column();
     "top_ul_expiry_at_start": t_ul_expiry_at_start();
     "top_ul_overrun_at_start": t_ul_overrun_at_start();
+    "top_ul_first_beat_at_expiry_m3": t_ul_first_beat_at_expiry(-3);
+    "top_ul_first_beat_at_expiry_m2": t_ul_first_beat_at_expiry(-2);
+    "top_ul_first_beat_at_expiry_m1": t_ul_first_beat_at_expiry(-1);
+    "top_ul_first_beat_at_expiry_0": t_ul_first_beat_at_expiry(0);
+    "top_ul_first_beat_at_expiry_p1": t_ul_first_beat_at_expiry(1);
+    "top_ul_first_beat_at_expiry_p2": t_ul_first_beat_at_expiry(2);
+    "top_ul_first_beat_at_expiry_p3": t_ul_first_beat_at_expiry(3);
     "top_ul_descriptor_at_free": t_ul_descriptor_at_free();
     "top_ul_descriptor_at_step": t_ul_descriptor_at_step();
     "top_ul_expiry_window_changeover": t_ul_changeover_refused();

@@ -344,9 +344,11 @@ package mfh_top_tb_ul_model_pkg;
       x.c_release = c;
       x.release_why = why;
       // free cycle by cause, seen here in the cycle E(n) is reached, in the
-      // step or abandon cycle, or in the cycle of the ending first beat
+      // step or abandon cycle, or in the cycle of the ending first beat. A
+      // first beat in the expiry's own free cycle frees the context there.
       if (why == "expiry" || why == "step" || why == "disable") x.c_free = c - 1;
       else if (why == "drained") x.c_free = c;
+      else if (dl.block_time(c + 1) >= x.e_ns) x.c_free = c;
       else x.c_free = c + 1;
       foreach (slot_owner[s]) if (slot_owner[s] == x) slot_owner[s] = null;
       if (fill == x) begin
@@ -630,6 +632,7 @@ package mfh_top_tb_ul_model_pkg;
         older = slot_owner[ring_ptr];
         if (older != null) begin
           hit("ul_overrun");
+          if (dl.block_time(c + 1) >= older.e_ns) hit("ul_overrun_in_expiry_free_cycle");
           if (cur != null && cur.ctx == older) hit("ul_overrun_with_frame_on_wire");
           count_pending(older, c, C_UL_OVERRUN, c, c + UL_SLACK, 1);
           free_ctx(older, c, "overrun");
