@@ -24,16 +24,28 @@ verifier exits cleanly and reports no error. The target is not part of CI.
 
    * - model
      - states
+     - rules fired
      - run time
+     - result
    * - ``dl_ring``
      - 201,527
+     - not recorded
      - about 3 minutes
+     - no error
    * - ``ul_ring``
-     - 36,584
-     - about 30 seconds
+     - 39,542
+     - 1,063,804
+     - 70 seconds
+     - no error
    * - ``ts_exchange``
      - 479,544
+     - not recorded
      - about 1 minute
+     - no error
+
+The ``ul_ring`` row is from ``make model MODEL_NAMES=ul_ring`` on the model
+as it stands. The other two rows are from earlier runs, which did not record
+the rules fired, and were not repeated.
 
 How the models are built
 ------------------------
@@ -89,10 +101,19 @@ UL ring
 
 The model has two slots, two live contexts, two columns per symbol (also two
 beats per frame) and two sections per symbol. In each cycle the inputs
-choose a combiner action (idle, first beat of a symbol with or without a
-live context, next beat), a context event (open, expiry of one live
-context, or a time step), whether the scheduler starts a frame from a FULL
-slot, and whether the MAC is ready.
+choose:
+
+- a combiner action (idle, first beat of a symbol with or without a live
+  context, next beat),
+- whether a window opens, and which of the live contexts expire, any number
+  of them together and with the open, or else a time step alone,
+- whether the scheduler starts a frame from a FULL slot, and whether the
+  MAC is ready.
+
+Every context that falls due in a cycle is freed in that cycle, with its
+slot, so both slots can be released together, by two expiries or by an
+expiry beside an overrun or a drain. A window open counts the contexts
+live before the cycle, so it never gets one that is freed in it.
 
 The checks are:
 
@@ -119,10 +140,14 @@ What the models leave out
   contents, which also stands for contents left by a reset. A reset
   transition from every state would make both liveness checks pass
   trivially, so it is not included.
-- At most one event of each kind per cycle, and only one packet or frame at
-  a time.
+- At most one event of each kind per cycle, except the UL expiries, and
+  only one packet or frame at a time.
 - The UL model has no EDF order and no MTU split. Order is checked only
   within a frame.
+- Counters. Which counter a dropped UL section goes to when an overrun and
+  its context's expiry meet is left to the top-level tests
+  (``top_ul_first_beat_at_expiry_m3`` to ``_p3``), because the ring's
+  state after the cycle is the same either way.
 
 Decisions
 ---------

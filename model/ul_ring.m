@@ -15,8 +15,8 @@ type
   state_t: enum {S_FREE, S_FILLING, S_FULL};
   kind_t: enum {ZERO, GARBAGE, OWNED};
   comb_t: enum {C_IDLE, C_FIRST, C_FIRST_NO_CTX, C_BEAT};
-  ev_t: enum {E_NONE, E_OPEN, E_EXPIRE, E_STEP};
   pick_t: 0..NCTX-1;
+  mask_t: 0..(1 << NCTX) - 1;   -- one bit per live context, in label order
 
   data_t: record
     kind: kind_t;
@@ -103,6 +103,11 @@ begin
   error "no such context";
 end;
 
+function in_mask(m: mask_t; n: pick_t): boolean;
+begin
+  return (m >> n) % 2 = 1;
+end;
+
 procedure free_slot(i: slot_t);
 begin
   ctx[slot[i].sym] := false;
@@ -120,13 +125,15 @@ begin
   undefine comb_k;
 end;
 
-ruleset comb: comb_t; cpick: pick_t; ev: ev_t; epick: pick_t;
+-- Every context that falls due in a cycle is freed in it, so any set of
+-- live contexts may expire together, also with a window open. The open
+-- counts the contexts live before the cycle, so it never gets one freed in it.
+ruleset comb: comb_t; cpick: pick_t; open: boolean; expire: mask_t; step: boolean;
         go: boolean; pick: slot_t; ready: boolean do
 rule "cycle"
-  (ev = E_STEP -> comb = C_IDLE & !go) &
-  (ev = E_OPEN -> !hold & ctx_count() < NCTX & epick = 0) &
-  (ev = E_EXPIRE -> epick < ctx_count()) &
-  (ev = E_NONE | ev = E_STEP -> epick = 0) &
+  (step -> comb = C_IDLE & !go & !open & expire = 0) &
+  (open -> !hold & ctx_count() < NCTX) &
+  (expire < (1 << ctx_count())) &
   (comb = C_FIRST -> cpick < ctx_count()) &
   (comb != C_FIRST -> cpick = 0) &
   (comb = C_BEAT -> comb_active) &
@@ -139,20 +146,22 @@ var
   d: data_t;
   k: col_t;
   csym: sym_t;
-  esym: sym_t;
+  esym: array [pick_t] of sym_t;
   fresh: sym_t;
   st: boolean;
   start_sym: sym_t;
 begin
-  st := ev = E_STEP;
+  st := step;
   undefine start_sym;
   if go then start_sym := slot[pick].sym; endif;
   undefine csym;
   undefine esym;
   undefine fresh;
   if comb = C_FIRST then csym := nth_ctx(cpick); endif;
-  if ev = E_EXPIRE then esym := nth_ctx(epick); endif;
-  if ev = E_OPEN then
+  for n: pick_t do
+    if in_mask(expire, n) then esym[n] := nth_ctx(n); endif;
+  endfor;
+  if open then
     -- Any unused label will do, symmetry makes them equivalent
     for s: sym_t do
       if isundefined(fresh) & !ctx[s] & !in_slot(s) then fresh := s; endif;
@@ -264,18 +273,22 @@ begin
   endif;
 
   -- CONTEXTS
-  if ev = E_OPEN then ctx[fresh] := true; endif;
-  if ev = E_EXPIRE then
-    for i: slot_t do
-      if slot[i].state != S_FREE then
-        if slot[i].sym = esym then free_slot(i); endif;
+  -- A slot holds at most one of the expiring symbols, so both slots can be
+  -- released in one cycle
+  for n: pick_t do
+    if in_mask(expire, n) then
+      for i: slot_t do
+        if slot[i].state != S_FREE then
+          if slot[i].sym = esym[n] then free_slot(i); endif;
+        endif;
+      endfor;
+      if comb_active then
+        if comb_sym = esym[n] then stop_combiner(); endif;
       endif;
-    endfor;
-    if comb_active then
-      if comb_sym = esym then stop_combiner(); endif;
+      ctx[esym[n]] := false;
     endif;
-    ctx[esym] := false;
-  endif;
+  endfor;
+  if open then ctx[fresh] := true; endif;
 
   -- TIME STEP
   if st then
