@@ -100,7 +100,10 @@ A context is freed in the cycle the specification gives for its cause. At
 expiry that is the cycle before ``E(n)`` is reached, whatever else is freed
 in that cycle. A time step frees it in the cycle before the step cycle, a
 cleared ``CTRL.ENABLE`` in the cycle before the abandon cycle, and a first
-beat in cycle ``b`` that ends its symbol in ``b + 1``. The specification gives no exact cycle for a drain, and
+beat in cycle ``b`` that ends its symbol in ``b + 1``, unless the context
+falls due at expiry in ``b`` itself, where it is freed in ``b``. The model
+then counts the dropped sections in ``UL_OVERRUN``, as the intake rules do
+for a context that had expired but was not yet freed. The specification gives no exact cycle for a drain, and
 the model takes the cycle the last beat of the symbol is taken. A UL
 descriptor whose beat comes in cycle ``t`` is decided in ``t + 3`` against the
 contexts live in that cycle, so the model holds it until it has seen every
@@ -639,6 +642,19 @@ counterexamples.
        every symbol after it sends its four frames, and that the held
        symbols count four late sections each, with no conflict.
      - concurrent requests, expiry
+   * - ``top_ul_first_beat_at_expiry_m3`` to ``_p3``
+     - A commit raises the UL deadlines to 14,000 ns and ``UL_TX_OPEN`` to
+       12,600 ns after symbol ``n`` was allocated with deadlines of
+       12,000 ns, so ``n``'s sections still fit their deadline when its
+       context expires but cannot start before it. The combiner sends
+       ``n``, ``n + 1`` and ``n + 2`` back to back, with the first beat of
+       ``n + 2``, which falls on ``n``'s slot, 3 cycles before to 3 cycles
+       after ``n``'s free cycle ``f`` (``_m3`` to ``_p3``). Up to ``f`` the
+       first beat must drop ``n`` with two sections in ``UL_OVERRUN``, from
+       ``f + 1`` the slot is free and they count in ``UL_LATE``. ``n`` sends
+       nothing, ``n + 1``, ``n + 2`` and four later symbols send both their
+       frames, and nothing is killed, incomplete or refused.
+     - concurrent requests, overrun, expiry
 
 Concurrent requests
 -------------------
@@ -767,6 +783,13 @@ One row cannot be landed exactly from the ports, and another only in part.
   test checks the outcome the row protects, the context given to the window
   in the gap.
 
+The table has no row for a combiner first beat that overruns a symbol in
+the cycle its context falls due at expiry, although both claim the same
+sections. ``top_ul_first_beat_at_expiry_m3`` to ``_p3`` land the first beat
+around that cycle. The free cycle itself is not seen at the ports there, and
+the tests check the counter each section goes to and that every context and
+slot is in use again afterwards.
+
 Uplink results
 --------------
 
@@ -785,6 +808,9 @@ ones also check the counts they mean to cause.
    * - ``top_ul_full_mtu1500``
      - passes, 160 packets drained in 5,618 cycles (``FIGURE
        ul_drain_mtu1500``), target 5,677
+   * - ``top_ul_first_beat_at_expiry_0``
+     - fails, a known failure: the two sections of ``n`` count in
+       ``UL_LATE`` and not in ``UL_OVERRUN``
    * - every other ``top_ul_*`` test above
      - passes
 
@@ -851,6 +877,9 @@ points that no test hit.
        ``ul_release_under_frame_expiry``, ``ul_release_under_frame_step``
      - ``top_ul_overrun_killed``, ``top_ul_release_under_stalled_frame``,
        ``top_ul_step_midframe``
+   * - ``ul_overrun_in_expiry_free_cycle``, a first beat that overruns a
+       symbol in the free cycle of its context's expiry
+     - ``top_ul_first_beat_at_expiry_0``
    * - ``ul_late_at_deadline``, ``ul_late_at_expiry``,
        ``ul_late_at_abandon``
      - ``top_ul_deadline_late``, ``top_ul_expiry``, ``top_ul_step_midframe``

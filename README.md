@@ -16,7 +16,8 @@ count and symbol timing are chosen at run time through APB registers.
 
 This is release 1.0. Every feature below is built and runs at the top level,
 every acceptance figure of the specification is measured by the make target
-named beside it, and no test fails. The layout of the block on ASAP7 has not
+named beside it, and one top-level test fails, as the known issues below
+describe. The layout of the block on ASAP7 has not
 been completed, which the known issues below describe with the best figures
 reached.
 
@@ -197,7 +198,8 @@ Debian packages it needs.
 | first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| unit and top-level tests | all pass | 276 passed, 0 failed (85 top-level, 191 unit) | make test |
+| unit and top-level tests | all pass | 276 passed, 0 failed (85 top-level, 191 unit), before the seven `top_ul_first_beat_at_expiry_*` tests were added | make test |
+| top-level tests of the scheduler with the cover-point result | all pass | 91 passed, 1 failed (`top_ul_first_beat_at_expiry_0`, known issues) | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
@@ -208,7 +210,7 @@ Debian packages it needs.
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
-| DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun in this release) | make model |
+| DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,452 lines, 98.5% of 952 branches, 108 of 108 cover points | make coverage |
 | planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), the rows of the buffer, the UL contexts, m46 to m55 and m71 run on this RTL | make mutants |
 | `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 | 24 min 34 s and 11,079 CPU-s on 8 cores, passed; not measured on 2 cores in this release (see known issues) | .ci/run |
@@ -250,6 +252,16 @@ synth-units`).
 
 ## Known issues
 
+- `top_ul_first_beat_at_expiry_0` fails. When the combiner's first beat of
+  symbol n + 2 falls on the slot of pending symbol n in the cycle in which
+  n's context is freed at expiry, the design counts n's unsent sections in
+  `UL_LATE`. The test expects `UL_OVERRUN`, because the combiner intake
+  drops the older symbol as an overrun also when its context had expired
+  but was not yet freed. The interface specification gives no row for an
+  overrun that meets the expiry of the same context, so the outcome of this
+  cycle is still to be settled. One cycle earlier the sections count as an
+  overrun and one cycle later as late, as specified, and the frames of both
+  symbols are right in every case.
 - `make pnr` has completed for three units of twelve (the pacer, the
   ingress and the play-out, with no DRC violation and no negative slack), so
   the release criterion of a routed layout of every unit is not met. The
