@@ -16,10 +16,9 @@ count and symbol timing are chosen at run time through APB registers.
 
 This is release 1.0. Every feature below is built and runs at the top level,
 every acceptance figure of the specification is measured by the make target
-named beside it, and one top-level test fails, as the known issues below
-describe. The layout of the block on ASAP7 has not
-been completed, which the known issues below describe with the best figures
-reached.
+named beside it, and one top-level test fails. The layout of the block on
+ASAP7 has not been completed. The known issues below describe both, the
+layout with the best figures reached.
 
 ```
             +-----------+   row writes   +--------+  column reads  +---------+
