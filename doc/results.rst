@@ -801,13 +801,12 @@ parasitics are missing, or when the constraints name no reference pin or more
 than one. With ``LATENCY_STAGE=4_cts`` it reads the result of clock tree
 synthesis instead, with parasitics estimated from the placement.
 
-No unit has been routed since the target was written, and the routed results
-of the pacer, the ingress and the play-out were not kept, so the table
-gives the two units of this release that passed clock tree synthesis. Both
-were read from a copy of their run's ``4_cts`` results (``make
-pnr-latency-<instance> LATENCY_STAGE=4_cts``).
+The routed units were read by ``make pnr-<instance>`` itself. The timebase
+and the uplink buffer did not finish routing, so their rows were read from a
+copy of their run's ``4_cts`` results (``make pnr-latency-<instance>
+LATENCY_STAGE=4_cts``) and are marked so.
 
-.. list-table:: Clock latency at WC of the port reference flop after clock tree synthesis
+.. list-table:: Clock latency at WC of the port reference flop
    :header-rows: 1
 
    * - instance
@@ -815,23 +814,33 @@ pnr-latency-<instance> LATENCY_STAGE=4_cts``).
      - reference (ps)
      - smallest / median / largest (ps)
      - registers clocked earlier
-   * - ``u_timebase``
+   * - ``u_pacer``
+     - ``level_o[0]``
+     - 79.4
+     - 78.5 / 79.5 / 80.5
+     - 33% of 36
+   * - ``u_playout``
+     - ``advance_o``
+     - 144.2
+     - 142.3 / 144.9 / 147.1
+     - 25% of 682
+   * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
      - 298.4 / 308.5 / 316.7
      - 22% of 5,016
-   * - ``u_ul_ctb``
+   * - ``u_ul_ctb`` (after clock tree synthesis)
      - ``_44346_``
      - 848.4
      - 659.4 / 845.2 / 1,110.1
      - 59% of 5,214
-   * - ``u_pacer``, ``u_ingress``, ``u_playout``
-     - not measured
+   * - ``u_ingress``
+     - not measured, its routed result was not kept
      -
      -
      -
 
-In both units the reference flop is an ordinary leaf, within 4 ps of the
+In every unit the reference flop is an ordinary leaf, within 4 ps of the
 median. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
@@ -851,10 +860,10 @@ unrouted net and no negative setup or hold slack at WC and BC.
 
 The units below have finished, at the commit given, with the port delays
 referred to the unit's own clock (``make pnr-<instance>``, figures as
-``make pnr-table`` prints them). The pacer's RTL has not changed since its
-run or the ingress's, and the play-out was laid out with its registered
-requests. The pacer was checked with the 50 ps hold uncertainty described
-below, the ingress and the play-out with 20 ps.
+``make pnr-table`` prints them). The pacer and the play-out were laid out
+again on the current RTL, with the hold uncertainty of 20 ps described below,
+and the play-out gave the same figures as its run at eee0766. The ingress's
+RTL has not changed since its run.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
@@ -870,13 +879,13 @@ below, the ingress and the play-out with 20 ps.
      - DRC
      - unrouted
    * - ``u_pacer``
-     - b07585b
+     - 35e8798
      - 876
      - 0
      - 240.2
      - 42.3
      - +880.0 / +1,572.9
-     - +84.1 / +12.8
+     - +114.1 / +42.8
      - 0
      - 0
    * - ``u_ingress``
@@ -890,7 +899,7 @@ below, the ingress and the play-out with 20 ps.
      - 0
      - 0
    * - ``u_playout``
-     - eee0766
+     - 35e8798
      - 4,616
      - 0
      - 1,256.8
