@@ -708,8 +708,10 @@ cannot be stalled, and a beat with ``comb_valid_i`` low is ignored.
 - When that slot still holds an older symbol (the combiner started symbol
   ``n + 2`` while ``n`` is not drained), the older symbol is dropped. Its
   slot is released in the cycle after the first beat. Each of its sections
-  with a packet not yet started counts once in ``UL_OVERRUN``, also when its
-  context had expired but was not yet freed, and its context is freed.
+  with a packet not yet started counts once in ``UL_OVERRUN``, and its
+  context is freed. A first beat in the cycle in which the older context is
+  freed at expiry drops nothing, because expiry comes first (Concurrent
+  requests).
 - A first beat that comes before the ``K``-th column of the symbol filling
   makes that symbol incomplete. It is discarded, counts once in
   ``UL_INCOMPLETE``, its context is freed, and the new symbol fills the same
@@ -1224,6 +1226,11 @@ Concurrent requests
      - the freed context is not given to that window, which then has no UL
        context unless another is free. Checks 9 and 14 keep every passed set
        from bringing the two within 10 ns of each other.
+   * - combiner first beat for the slot of a pending symbol in the cycle
+       that symbol's context is freed at expiry
+     - expiry comes first. The older symbol's sections count in
+       ``UL_LATE``, not ``UL_OVERRUN``, and its slot is released with the
+       context. A first beat one cycle earlier or more is an overrun
    * - several UL contexts fall due in one cycle, by expiry, drain or an
        overrun
      - every one is freed in that cycle, and both UL slots can be released

@@ -783,10 +783,12 @@ One row cannot be landed exactly from the ports, and another only in part.
   test checks the outcome the row protects, the context given to the window
   in the gap.
 
-The table has no row for a combiner first beat that overruns a symbol in
-the cycle its context falls due at expiry, although both claim the same
-sections. ``top_ul_first_beat_at_expiry_m3`` to ``_p3`` land the first beat
-around that cycle. The free cycle itself is not seen at the ports there, and
+A combiner first beat on the slot of a pending symbol in the cycle its
+context falls due at expiry meets two rules that claim the same sections.
+Expiry comes first (Concurrent requests), so the sections count late, and
+from one cycle earlier they count as an overrun.
+``top_ul_first_beat_at_expiry_m3`` to ``_p3`` land the first beat around
+that cycle. The free cycle itself is not seen at the ports there, and
 the tests check the counter each section goes to and that every context and
 slot is in use again afterwards.
 
@@ -808,9 +810,6 @@ ones also check the counts they mean to cause.
    * - ``top_ul_full_mtu1500``
      - passes, 160 packets drained in 5,618 cycles (``FIGURE
        ul_drain_mtu1500``), target 5,677
-   * - ``top_ul_first_beat_at_expiry_0``
-     - fails, a known failure: the two sections of ``n`` count in
-       ``UL_LATE`` and not in ``UL_OVERRUN``
    * - every other ``top_ul_*`` test above
      - passes
 
@@ -877,8 +876,8 @@ points that no test hit.
        ``ul_release_under_frame_expiry``, ``ul_release_under_frame_step``
      - ``top_ul_overrun_killed``, ``top_ul_release_under_stalled_frame``,
        ``top_ul_step_midframe``
-   * - ``ul_overrun_in_expiry_free_cycle``, a first beat that overruns a
-       symbol in the free cycle of its context's expiry
+   * - ``ul_first_beat_in_expiry_free_cycle``, a first beat on the slot of
+       a symbol in the free cycle of its context's expiry
      - ``top_ul_first_beat_at_expiry_0``
    * - ``ul_late_at_deadline``, ``ul_late_at_expiry``,
        ``ul_late_at_abandon``

@@ -564,9 +564,9 @@ endtask
 // in which pending symbol n is freed at expiry, so that n + 2 falls on n's
 // slot. A commit raises the deadlines and UL_TX_OPEN after n was allocated,
 // so n's sections still fit their deadline but cannot start before f, and
-// the symbols after n send late in their own symbol. Up to f the first beat
-// finds n in the slot and drops it as an overrun. From f + 1 the slot is
-// free and n's sections count late at expiry.
+// the symbols after n send late in their own symbol. Up to f - 1 the first
+// beat finds n in the slot and drops it as an overrun. From f on expiry comes
+// first and n's sections count late.
 task t_ul_first_beat_at_expiry(int gap);
   tb_cfg a, b;
   tb_sym t, n0, m;
@@ -666,7 +666,7 @@ task t_ul_first_beat_at_expiry(int gap);
                           ul_frames_of(sent[j].label, 1)));
 
   // every described symbol without combiner data counts its two sections late
-  overrun = (gap <= 0) ? 2 : 0;
+  overrun = (gap < 0) ? 2 : 0;
   late = 2 * (described.size() - sent.size()) - overrun;
   read_counters();
   expect_counter(C_UL_OVERRUN, overrun);

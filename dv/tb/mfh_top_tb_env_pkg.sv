@@ -713,7 +713,7 @@ package mfh_top_tb_env_pkg;
         "ul_symbol_freed_while_filling",
         "ul_overrun",
         "ul_overrun_with_frame_on_wire",
-        "ul_overrun_in_expiry_free_cycle",
+        "ul_first_beat_in_expiry_free_cycle",
         "ul_frame_killed",
         "ul_release_under_frame_overrun",
         "ul_release_under_frame_expiry",

@@ -630,9 +630,16 @@ package mfh_top_tb_ul_model_pkg;
           return;
         end
         older = slot_owner[ring_ptr];
+        // expiry in this cycle comes first, and the slot is released with it
+        if (older != null && dl.block_time(c + 1) >= older.e_ns) begin
+          hit("ul_first_beat_in_expiry_free_cycle");
+          if (older.has_pending()) hit("ul_late_at_expiry");
+          count_pending(older, c + 1, C_UL_LATE, c - 1, c + 1 + UL_SLACK, 1);
+          free_ctx(older, c + 1, "expiry");
+          older = null;
+        end
         if (older != null) begin
           hit("ul_overrun");
-          if (dl.block_time(c + 1) >= older.e_ns) hit("ul_overrun_in_expiry_free_cycle");
           if (cur != null && cur.ctx == older) hit("ul_overrun_with_frame_on_wire");
           count_pending(older, c, C_UL_OVERRUN, c, c + UL_SLACK, 1);
           free_ctx(older, c, "overrun");

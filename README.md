@@ -201,7 +201,7 @@ Debian packages it needs.
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
 | unit and top-level tests | all pass | 276 passed, 0 failed (85 top-level, 191 unit), before the seven `top_ul_first_beat_at_expiry_*` tests were added | make test |
-| top-level tests of the scheduler with the cover-point result | all pass | 91 passed, 1 failed (`top_ul_first_beat_at_expiry_0`, known issues) | make test-top |
+| top-level tests of the scheduler with the cover-point result | all pass | 92 passed, 0 failed, every cover point hit | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
@@ -267,16 +267,6 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 
 ## Known issues
 
-- `top_ul_first_beat_at_expiry_0` fails. When the combiner's first beat of
-  symbol n + 2 falls on the slot of pending symbol n in the cycle in which
-  n's context is freed at expiry, the design counts n's unsent sections in
-  `UL_LATE`. The test expects `UL_OVERRUN`, because the combiner intake
-  drops the older symbol as an overrun also when its context had expired
-  but was not yet freed. The interface specification gives no row for an
-  overrun that meets the expiry of the same context, so the outcome of this
-  cycle is still to be settled. One cycle earlier the sections count as an
-  overrun and one cycle later as late, as specified, and the frames of both
-  symbols are right in every case.
 - `make pnr` has completed for three units of twelve (the pacer, the
   ingress and the play-out, with no DRC violation and no negative slack), so
   the release criterion of a routed layout of every unit is not met. The
