@@ -824,6 +824,11 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 144.2
      - 142.3 / 144.9 / 147.1
      - 25% of 682
+   * - ``u_egress``
+     - ``ahead_q[0]``
+     - 181.0
+     - 165.8 / 182.9 / 190.9
+     - 24% of 3,141
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -908,6 +913,16 @@ RTL has not changed since its run.
      - +57.0 / +14.5
      - 0
      - 0
+   * - ``u_egress``
+     - 35e8798
+     - 17,702
+     - 0
+     - 5,979.6
+     - 41.7
+     - +756.9 / +981.0
+     - +47.9 / +11.1
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -953,7 +968,7 @@ and is not a release figure, which comes from the routed design.
        ended with 9,325 violations, second at 80% with 2,736 after 53
        minutes, 11.9 GB)
      - +526.3 / +5.9 ps
-   * - ``u_egress``, ``u_sect_table``, ``u_ul_sched``
+   * - ``u_sect_table``, ``u_ul_sched``
      - 
      - not run
      -
