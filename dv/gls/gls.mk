@@ -29,7 +29,7 @@ gls:
 	  { echo "FAIL $(GLS_TEST) netlist older than $$stale (run make synth-units again)"; exit 1; }
 	@[ $(words $(GLS_CELLS)) -eq 6 ] || { echo "FAIL $(GLS_TEST) expected five RVT cell models and empty.v in $(GLS_CELL_DIR)"; exit 1; }
 	@start=$$(date +%s); \
-	iverilog -g2012 -DGLS -s mfh_gls_tb -o $(GLS_BUILD)/gls.vvp $(GLS_TB) $(GLS_MODELS) \
+	iverilog -g2012 -DGLS -I $(GLS_DIR) -s mfh_gls_tb -o $(GLS_BUILD)/gls.vvp $(GLS_TB) $(GLS_MODELS) \
 	  $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_BUILD)/build.log 2>&1 || \
 	  { grep -v sorry $(GLS_BUILD)/build.log | tail -20; echo "FAIL $(GLS_TEST) does not build, see $(GLS_BUILD)/build.log"; exit 1; }; \
 	echo "gls: netlist built in $$(( $$(date +%s) - start )) s"; \
@@ -41,9 +41,9 @@ GLS_RTL_BUILD := $(GLS_BUILD)/rtl
 GLS_RTL_BIN   := $(GLS_RTL_BUILD)/Vmfh_gls_tb
 
 $(GLS_RTL_BIN): COVERAGE_VFLAGS :=
-$(GLS_RTL_BIN): $(shell cat $(RTL_F)) $(GLS_TB) $(GLS_DIR)/gls.mk
+$(GLS_RTL_BIN): $(shell cat $(RTL_F)) $(GLS_TB) $(GLS_DIR)/gls_apb_master.svh $(GLS_DIR)/gls.mk
 	+@$(call vl_build,$(GLS_RTL_BUILD),mfh_gls_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  $(INC) $(RTL_SRCS) $(GLS_TB))
+	  $(INC) +incdir+$(GLS_DIR) $(RTL_SRCS) $(GLS_TB))
 
 gls-rtl: $(GLS_RTL_BIN)
 	@$(GLS_RTL_BIN) > $(GLS_RTL_BUILD)/gls.log 2>&1; $(call gls_result,$(GLS_RTL_BUILD)/gls.log)

@@ -24,7 +24,7 @@ gls-ts:
 	  { echo "FAIL $(GLS_TS_TEST) netlist older than $$stale (run make synth-ts again)"; exit 1; }
 	@[ $(words $(GLS_CELLS)) -eq 6 ] || { echo "FAIL $(GLS_TS_TEST) expected five RVT cell models and empty.v in $(GLS_CELL_DIR)"; exit 1; }
 	@start=$$(date +%s); \
-	iverilog -g2012 -DGLS -s mfh_gls_ts_tb -o $(GLS_TS_BUILD)/gls.vvp $(GLS_TS_TB) \
+	iverilog -g2012 -DGLS -I $(GLS_DIR) -s mfh_gls_ts_tb -o $(GLS_TS_BUILD)/gls.vvp $(GLS_TS_TB) \
 	  $(GLS_TS_NETLIST) $(GLS_CELLS) > $(GLS_TS_BUILD)/build.log 2>&1 || \
 	  { grep -v sorry $(GLS_TS_BUILD)/build.log | tail -20; echo "FAIL $(GLS_TS_TEST) does not build, see $(GLS_TS_BUILD)/build.log"; exit 1; }; \
 	echo "gls-ts: netlist built in $$(( $$(date +%s) - start )) s"; \
@@ -36,9 +36,9 @@ GLS_TS_RTL_BUILD := $(GLS_TS_BUILD)/rtl
 GLS_TS_RTL_BIN   := $(GLS_TS_RTL_BUILD)/Vmfh_gls_ts_tb
 
 $(GLS_TS_RTL_BIN): COVERAGE_VFLAGS :=
-$(GLS_TS_RTL_BIN): $(shell cat $(TS_F)) $(GLS_TS_TB) $(GLS_DIR)/gls_ts.mk
+$(GLS_TS_RTL_BIN): $(shell cat $(TS_F)) $(GLS_TS_TB) $(GLS_DIR)/gls_apb_master.svh $(GLS_DIR)/gls_ts.mk
 	+@$(call vl_build,$(GLS_TS_RTL_BUILD),mfh_gls_ts_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  $(INC) $(TS_RTL_SRCS) $(GLS_TS_TB))
+	  $(INC) +incdir+$(GLS_DIR) $(TS_RTL_SRCS) $(GLS_TS_TB))
 
 gls-ts-rtl: $(GLS_TS_RTL_BIN)
 	@$(GLS_TS_RTL_BIN) > $(GLS_TS_RTL_BUILD)/gls.log 2>&1; $(call gls_ts_result,$(GLS_TS_RTL_BUILD)/gls.log)
