@@ -1,4 +1,3 @@
-// APB MASTER
 reg [63:0] last_access_cycle;
 
 task apb_access(input write, input [11:0] addr, input [31:0] wdata, output [31:0] rdata,
