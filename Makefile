@@ -134,8 +134,13 @@ $(BUILD)/test/%.log: FORCE
 	@$(MAKE) --no-print-directory $* > $@ 2>&1; echo $$? > $(BUILD)/test/$*.status
 
 # PROOFS
+# The play-out proof and its cover run for several minutes each, far longer than
+# the other tasks, so they start first.
+FORMAL_FIRST := formal-playout
+
 formal:
-	@SUMMARY=formal bash dv/run_tests.sh $(FORMAL_TARGETS)
+	@SUMMARY=formal bash dv/run_tests.sh $(filter $(FORMAL_FIRST),$(FORMAL_TARGETS)) \
+	  $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 
 # COVERAGE
 # make test leaves one coverage file per unit bench and per top-level test. A

@@ -10,7 +10,8 @@ CTB_PROPS   := formal/ctb/ctb_addr_props.sv dv/ctb/ctb_track_checker.sv formal/c
 # benches they stay optimized, at -O1, which builds faster than -O2 and runs as fast.
 CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
 CTB_SEED    ?= 1
-CTB_BENCHES := dl ul props
+# Cheapest first, because a mutant row runs them in this order and stops at its first failure
+CTB_BENCHES := props ul dl
 
 .PHONY: test-ctb formal-ctb lint-ctb elab-ctb
 

@@ -17,11 +17,13 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
 
-# Mutant builds use the same flags as make test, so the shared compiler cache
-# already holds every model file that a mutation leaves unchanged.
+# Mutant builds share the compiler cache of make test, but only the Verilator
+# runtime objects come from it. Every model file includes the precompiled header,
+# and a fault that changes any generated header changes all of them.
 MAKE_ARGS = ["-j2"]
 CACHE = Path(os.environ.get("CCACHE_DIR") or ROOT / "build" / "ccache")
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
+RULE = re.compile(r"^([^\s#:]+): (.*)$", re.M)
 
 
 def default_jobs():
@@ -70,6 +72,65 @@ def first_failure(folder, allowed):
             if found and found.group(1) == "FAIL" and found.group(2) not in allowed:
                 return line
     return None
+
+
+def bench_logs(copy, target):
+    """The bench logs that a test target gathers, each with the bench binary that
+    writes it, from make's database. Empty for a target that runs its own bench."""
+    database = subprocess.run(["make", "--no-print-directory", "-qp", target], cwd=copy,
+                              capture_output=True, text=True).stdout
+    rules = {}
+    for name, prerequisites in RULE.findall(database):
+        rules.setdefault(name, prerequisites.split())
+    logs = [name for name in rules.get(target, []) if name.endswith(".log")]
+    return [(log, next(name for name in rules.get(log, []) if name != "FORCE")) for log in logs]
+
+
+def stale(copy, binary):
+    """A bench binary that make would rebuild, because it reads a changed file."""
+    return subprocess.run(["make", "--no-print-directory", "-q", binary], cwd=copy,
+                          stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL).returncode != 0
+
+
+def run_benches(copy, target, timeout, log, allowed):
+    """Runs a row's benches one at a time and stops at the first failing test.
+    The benches that read the mutated file go first, in the order of their target."""
+    benches = bench_logs(copy, target)
+    if len(benches) < 2:
+        return run_make(copy, target, timeout, log, allowed)
+    deadline = time.monotonic() + timeout
+    status, outputs = 0, []
+    for bench_log, binary in sorted(benches, key=lambda bench: not stale(copy, bench[1])):
+        part = log.with_name(f"{log.stem}-{Path(bench_log).stem}.log")
+        status, output = run_make(copy, bench_log, max(1, deadline - time.monotonic()), part,
+                                  allowed)
+        results = (copy / bench_log).read_text(errors="replace") if (copy / bench_log).exists() else ""
+        outputs.append(output + "".join(line + "\n" for line in results.splitlines()
+                                        if RESULT.match(line)))
+        failed = {name for kind, name in RESULT.findall(outputs[-1]) if kind == "FAIL"}
+        if status != 0 or failed - allowed:
+            break
+    log.write_text("".join(outputs))
+    return status, log.read_text()
+
+
+def earlier_result(target):
+    """The log and exit status that make test left for a target, when the run
+    started after the last change to any file of the tree, else None."""
+    log = ROOT / "build" / "test" / f"{target}.log"
+    status = log.with_suffix(".status")
+    if not (log.exists() and status.exists()):
+        return None
+    newest = 0.0
+    for folder, names, files in os.walk(ROOT):
+        names[:] = [name for name in names if name != "__pycache__"
+                     and not (Path(folder) == ROOT and name in ("build", ".git"))]
+        for name in files:
+            newest = max(newest, os.lstat(os.path.join(folder, name)).st_mtime)
+    if min(log.stat().st_mtime, status.stat().st_mtime) <= newest:
+        return None
+    code = status.read_text().strip()
+    return (int(code) if code.isdigit() else 1), log.read_text(errors="replace")
 
 
 def apply(copy, row):
@@ -176,14 +237,21 @@ def main():
         sys.exit(f"run.py: {len(waivers)} waivers, at most {MAX_WAIVERS}")
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # Each test target runs unmutated in the repository itself, on the build that
-    # make test left, and must pass. The mutants' copies start from that build, so
+    # Each test target must pass unmutated, on the build that make test left. Its
+    # result from make test counts when no file has changed since, and otherwise
+    # the target runs again here. The mutants' copies start from that build, so
     # make rebuilds only the benches that read the mutated file.
     def baseline(target):
-        status, output = run_make(ROOT, target, args.timeout, WORK / f"base-{target}.log")
+        earlier = earlier_result(target)
+        if earlier:
+            status, output = earlier
+            source = "from make test"
+        else:
+            status, output = run_make(ROOT, target, args.timeout, WORK / f"base-{target}.log")
+            source = "run again"
         failed = {name for kind, name in RESULT.findall(output) if kind == "FAIL"}
         passed = "PASS " in output and status is not None and failed <= known
-        print(f"BASELINE {target} {'ok' if passed else 'FAILED'}", flush=True)
+        print(f"BASELINE {target} {'ok' if passed else 'FAILED'} ({source})", flush=True)
         return passed, failed
 
     def mutant(row, base):
@@ -194,8 +262,8 @@ def main():
         copy_tree(copy, row["test"])
         gone = apply(copy, row)
         if not gone:
-            status, output = run_make(copy, row["test"], args.timeout, WORK / f"{row['id']}.log",
-                                      base_failed | known)
+            status, output = run_benches(copy, row["test"], args.timeout,
+                                         WORK / f"{row['id']}.log", base_failed | known)
         shutil.rmtree(copy)
         if gone:
             return "gone", gone

@@ -14,11 +14,13 @@ TS_INT_TESTS  := $(TS_INT_DIR)/tests_int.txt
 TEST_TARGETS   += test-ts-int
 COVERAGE_EXTRA += $(addprefix $(TS_INT_BUILD)/coverage/,$(addsuffix .dat,$(shell awk '!/^\#/ && NF {print $$1}' $(TS_INT_TESTS))))
 
+# Compiled at -O0 like the unit benches, because its one test runs for about a minute
+# and its build is the longest of make test.
 $(TS_INT_BIN): $(TS_INT_RTL) $(TS_INT_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
                $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh \
                dv/ts/mfh_ts_tb_tests.svh dv/ts/mfh_ts_tb_err_tests.svh $(TS_INT_DIR)/ts_int.mk
 	+@$(call vl_build,$(TS_INT_BUILD),mfh_ts_int_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(INC) +incdir+$(TB_DIR) +incdir+dv/ts \
+	  --x-assign unique --x-initial unique $(UNIT_CFLAGS) $(INC) +incdir+$(TB_DIR) +incdir+dv/ts \
 	  $(TS_INT_RTL) $(TS_INT_SRCS))
 
 .PHONY: test-ts-int

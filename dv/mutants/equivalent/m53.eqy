@@ -8,6 +8,15 @@ prep -top mfh_egress
 read_slang -D SYNTHESIS -I gate/rtl gate/rtl/mfh_pkg.sv gate/rtl/mfh_egress.sv --top mfh_egress
 prep -top mfh_egress
 
-[strategy sat]
-use sat
+# Each multi-bit net is proved in one partition rather than one partition a bit,
+# most of which would be bits of the 512-bit data. The same nets are compared, with
+# fewer cut points.
+[collect *]
+join *
+
+# The sat strategy passed this module with a register input inverted, so the sby
+# strategy is used, which fails on that fault.
+[strategy sby]
+use sby
 depth 2
+engine smtbmc yices
