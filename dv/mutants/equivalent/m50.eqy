@@ -14,8 +14,9 @@ prep -top mfh_ingress
 [collect *]
 join *
 
-# The sat strategy passed this module with a register input inverted, so the sby
-# strategy is used, which fails on that fault.
+# The sat strategy at depth 2 passed this module with the input of
+# check_format_bad_q inverted, a register without reset. The sby strategy fails
+# on that fault, so it is used here.
 [strategy sby]
 use sby
 depth 2

@@ -14,8 +14,8 @@ prep -top mfh_egress
 [collect *]
 join *
 
-# The sat strategy passed this module with a register input inverted, so the sby
-# strategy is used, which fails on that fault.
+# The sby strategy is used as in m50.eqy, because the sat strategy at depth 2
+# passed the ingress with the input of a register without reset inverted.
 [strategy sby]
 use sby
 depth 2
