@@ -1866,15 +1866,169 @@ by Verilator's own count (``top_normal_cp`` is the longest at 30 s). In ``make
 mutants`` the eqy proof of m29 took 317 CPU-s and 337 s by eqy's own count,
 and that of m33 54 CPU-s and 59 s.
 
-Some of the time that is left could still be cut, and we have not measured
-these:
+Two-core budget
+~~~~~~~~~~~~~~~
 
-- A mutant row still runs every bench of its test target. In ``test-ctb``
-  the DL and UL benches are built side by side, and m01 and m02 are killed
-  by the UL bench, m03 and m04 by the DL bench. A committed hint naming the
-  bench that killed each row last time, run first, would save a build for
-  such rows. Within one bench the tests run in a fixed order, so a hint can
-  pick only the bench.
-- A row whose fault changes a generated header recompiles its whole bench
-  (above).
-- The top-level bench was built only at Verilator's default levels.
+With the time-sync core, ``.ci/run`` took 11,079 CPU-s on 8 cores: ``make
+test`` 3,465, ``make mutants`` 6,753 (60 rows) and ``make formal`` 838. On two
+cores that is over 90 minutes. We measured where the time goes, piece by
+piece, on the shared machine (``nice -n 10``, at most two jobs, a load average
+of 8 to 12 from layout runs), and then cut what could be cut without changing
+any test, row or proof.
+
+The builds were timed as the user and system seconds of ``make -j2 <bench
+binary>`` with the compiler cache disabled (``CCACHE_DISABLE=1``), with
+Verilator's own share timed apart. The runs were timed as ``make <bench log>``,
+and for the top-level benches as ``make test-top``, ``make test-ts`` and
+``make test-ts-int`` with ``JOBS=1``.
+
+.. list-table:: Bench builds and runs, CPU-s
+   :header-rows: 1
+
+   * - bench
+     - build
+     - of it Verilator
+     - run
+   * - buffer, DL (``-O1``)
+     - 120
+     - 2.5
+     - 58.2
+   * - buffer, UL (``-O1``)
+     - 95
+     - 2.1
+     - 38.1
+   * - buffer, ``ctb_props`` (``-O1``)
+     - 53
+     - 1.5
+     - 15.0
+   * - timebase
+     - 89
+     - 7.2
+     - 48.3
+   * - registers
+     - 162
+     - 7.8
+     - 3.7
+   * - ingress and section table
+     - 96
+     - 7.2
+     - 5.0
+   * - play-out
+     - 52
+     - 1.0
+     - 0.6
+   * - UL contexts and intake
+     - 73
+     - 5.2
+     - 20.4
+   * - UL scheduler and pacer
+     - 96
+     - 6.6
+     - 8.3
+   * - egress
+     - 60
+     - 1.8
+     - 17.7
+   * - time-sync PHC
+     - 40
+     - 0.5
+     - 2.4
+   * - time-sync registers
+     - 46
+     - 0.8
+     - 0.1
+   * - time-sync exchange
+     - 87
+     - 8.2
+     - 10.8
+   * - time-sync RX and TX
+     - 96
+     - 12.8
+     - 9.0
+   * - time-sync servo
+     - 75
+     - 2.8
+     - 5.1
+   * - time-sync top level, 42 tests
+     - 112
+     - 2.0
+     - 149.6
+   * - scheduler top level, 84 tests and the cover points
+     - 358
+     - 10.0
+     - 833.3
+   * - integration, 1 test (Verilator's default levels)
+     - 500
+     - 11.2
+     - 17.7
+   * - integration, 1 test (``-O0``)
+     - 390
+     -
+     - 64.5
+   * - all, as built before
+     - 2,211
+     - 91
+     - 1,243
+
+The C++ compile is nearly all of every build. A unit bench builds in one to
+three minutes of CPU and runs in seconds, and only the three buffer benches,
+the timebase and the two top-level benches run for longer.
+
+A mutant row rebuilds the benches that read its mutated file, and the
+compiler cache saves little there. In m31, 5 of the 28 compilations of the
+egress bench were cache hits, and the rebuild took 47
+CPU-s against 60 without a cache. The fault changes the generated header of
+the bench, and every model file includes the precompiled header that holds
+it. So a row costs about one build of its bench, whatever the cache holds.
+
+The eqy proofs of m50 and m53 had one partition for each bit of every net,
+1,892 for the ingress and 1,198 for the egress, each a Yosys run of its own.
+With ``join *`` every net is one partition (99 and 97), the same 6,653 output
+bits of the ingress are compared, and fewer bits are left as free inputs.
+The sat strategy at depth 2 passed the ingress with the input of
+``check_format_bad_q``, a register without reset, inverted, so both proofs
+now use the sby strategy (smtbmc with yices, depth 2), which fails on that
+fault. Each new script failed on a variant with an inverted register input
+(m50) or an inverted ``m_axis_tuser_o`` (m53), and passed on the mutant. The
+sat strategy did fail on the same kind of variant of the play-out
+(``ready_q``, reset) and of the TX merge (``out_last_q``, loaded under an
+enable), so the proofs of m33, m45, m52 and m57 were left as they were.
+
+.. list-table:: eqy proofs, ``eqy -j 1``, CPU-s
+   :header-rows: 1
+
+   * - row
+     - before (sat, one partition a bit)
+     - now (sby, one partition a net)
+   * - m50
+     - 463
+     - 210
+   * - m53
+     - 525
+     - 257
+
+The changes:
+
+- A mutant row runs the benches of its target one at a time and stops at the
+  first failing test, so no bench is built after an earlier one has killed
+  the row. The benches that read the mutated file (those that make would
+  rebuild) run first. In the buffer's target the cheapest bench runs first
+  (``ctb_props``, then UL, then DL). A row that survives still runs every
+  bench, so no outcome changes.
+- The unmutated result of each target is taken from the log and exit status
+  that ``make test`` left in ``build/test/``, when both are newer than every
+  file of the tree. Otherwise the target runs again, as before.
+- The integration bench is compiled at ``-O0``, which saves about 60 CPU-s
+  (table above).
+- ``make formal`` starts ``formal-playout`` first, because its cover run is
+  the longest single task.
+
+Measured with ``dv/mutants/run.py --jobs 1`` at ``JOBS=2`` on the build of
+``make test``: m26 (registers, killed by the register bench) took 127 CPU-s,
+where it used to run the timebase bench again (48 s) and the unmutated
+target (52 s) as well. m03 and m06 took 179 CPU-s together, m03 killed by
+``ctb_props`` before the UL and DL benches were built.
+
+We also measured, and did not take, building the mutant benches without
+line coverage: it saves about 10% of a build (egress 54 against 60 CPU-s,
+registers 147 against 162, both at ``-j1``).

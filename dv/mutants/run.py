@@ -17,9 +17,9 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "test", "old", "new"]
 MAX_WAIVERS = 2
 
-# Mutant builds share the compiler cache of make test, but only the Verilator
-# runtime objects come from it. Every model file includes the precompiled header,
-# and a fault that changes any generated header changes all of them.
+# Mutant builds share the compiler cache of make test, but few objects come from
+# it. Every model file includes the precompiled header, so a fault that changes
+# any generated header changes all of them.
 MAKE_ARGS = ["-j2"]
 CACHE = Path(os.environ.get("CCACHE_DIR") or ROOT / "build" / "ccache")
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
