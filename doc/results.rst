@@ -829,6 +829,11 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 181.0
      - 165.8 / 182.9 / 190.9
      - 24% of 3,141
+   * - ``u_ul_ctx``
+     - ``busy_q[0]``
+     - 219.2
+     - 200.4 / 209.2 / 221.9
+     - 95% of 2,524
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -845,8 +850,12 @@ LATENCY_STAGE=4_cts``) and are marked so.
      -
      -
 
-In every unit the reference flop is an ordinary leaf, within 4 ps of the
-median. In the uplink buffer the smallest and the largest latency are both
+In every unit but the UL contexts the reference flop is an ordinary leaf,
+within 4 ps of the median. In the UL contexts it is among the last 5% of the
+leaves, 10.0 ps after the median, in a tree whose leaves all lie within
+21.5 ps of each other. The port delays are therefore referred to a clock at
+most 19 ps later than any flop of the unit, against 50 ps of uncertainty on
+every path, and the reference was kept. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -923,6 +932,16 @@ RTL has not changed since its run.
      - +47.9 / +11.1
      - 0
      - 0
+   * - ``u_ul_ctx``
+     - 35e8798, placed at 35% (12a7f53)
+     - 17,688
+     - 1
+     - 6,701.7
+     - 39.8
+     - +536.9 / +974.5
+     - +43.1 / +8.5
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -954,10 +973,6 @@ and is not a release figure, which comes from the routed design.
      - global route, detailed route killed out of memory
      - +918.2 / +5.1 ps, 228 hold buffers at clock tree synthesis and 4 at
        global route
-   * - ``u_ul_ctx``
-     - eee0766
-     - started after the play-out, not finished
-     -
    * - ``u_dl_ctb``
      - 240c6c9, 8 lanes
      - global route, detailed route stopped
