@@ -709,7 +709,11 @@ Floorplan
 Every unit is placed at 40% core utilization with a square core, except the
 two buffers, which are placed at 25% (``PNR_FLOOR_<instance>`` in
 ``syn/syn.mk``) because their area is mostly macros and the halos around
-them. Macros are placed by the flow's macro placer with a 5 um halo
+them. Three units are placed lower because of their ports. The registers
+(25%, pins on adjacent tracks) are described above. The UL contexts have
+3,387 ports against 3,216 pin slots on the edge of a core at 40%, so they
+are placed at 35%, and the core's merge and RX tap at 20% and 35% (Time-sync
+core). Macros are placed by the flow's macro placer with a 5 um halo
 (``MACRO_PLACE_HALO``). The platform starts the standard-cell rows 2 um from
 every macro, so a 5 um halo leaves 6 um of rows in each channel between two
 banks.
