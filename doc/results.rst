@@ -838,6 +838,11 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 219.2
      - 200.4 / 209.2 / 221.9
      - 95% of 2,524
+   * - ``u_check``
+     - ``active_diff_q[0]``
+     - 155.6
+     - 153.7 / 163.1 / 171.3
+     - 5% of 971
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -854,12 +859,14 @@ LATENCY_STAGE=4_cts``) and are marked so.
      -
      -
 
-In every unit but the UL contexts the reference flop is an ordinary leaf,
-within 4 ps of the median. In the UL contexts it is among the last 5% of the
-leaves, 10.0 ps after the median, in a tree whose leaves all lie within
-21.5 ps of each other. The port delays are therefore referred to a clock at
-most 19 ps later than any flop of the unit, against 50 ps of uncertainty on
-every path, and the reference was kept. In the uplink buffer the smallest and the largest latency are both
+In the pacer, the play-out, the egress and the two units read after clock
+tree synthesis the reference flop is an ordinary leaf, within 4 ps of the
+median. In the UL contexts it is among the last 5% of the leaves, 10.0 ps
+after the median, and in the configuration check among the first 5%, 7.5 ps
+before it. Their trees are balanced to 21.5 ps and 17.6 ps from the first
+leaf to the last, so the port delays are referred to a clock within 19 ps
+of every flop of the unit, against 50 ps of uncertainty on every path, and
+the references were kept. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -946,6 +953,16 @@ RTL has not changed since its run.
      - +43.1 / +8.5
      - 0
      - 0
+   * - ``u_check``
+     - 35e8798
+     - 21,712
+     - 0
+     - 5,481.0
+     - 43.2
+     - +529.6 / +1,100.0
+     - +50.9 / +9.7
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -991,7 +1008,7 @@ and is not a release figure, which comes from the routed design.
      - 
      - not run
      -
-   * - ``u_regs``, ``u_check``
+   * - ``u_regs``
      -
      - not run
      -
