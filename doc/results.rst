@@ -995,9 +995,12 @@ and is not a release figure, which comes from the routed design.
      - +918.2 / +5.1 ps, 228 hold buffers at clock tree synthesis and 4 at
        global route
    * - ``u_dl_ctb``
-     - 240c6c9, 8 lanes
-     - global route, detailed route stopped
-     - +314.4 / +0.2 ps
+     - 35e8798, 8 lanes
+     - global route, detailed route stopped at 20% of its first pass with
+       1,550 violations after 10 minutes, at 17.2 GB and rising, before it
+       could take the machine's memory
+     - +909.5 / +18.0 ps, 751 hold buffers at clock tree synthesis and none
+       at global route (an earlier run at 240c6c9 reached +314.4 / +0.2 ps)
    * - ``u_timebase``
      - 33e05ae
      - global route, detailed route stopped in its second pass (first pass
