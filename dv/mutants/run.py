@@ -66,7 +66,12 @@ def first_failure(folder, allowed):
     for log in sorted(folder.glob("*.log")) + sorted(folder.glob("results/*.txt")):
         if log.name == "build.log":
             continue
-        text = log.read_text(errors="replace")
+        # A per-test bench clears its result files when it starts, so a file
+        # listed here can be gone when it is read. The next poll sees the new ones.
+        try:
+            text = log.read_text(errors="replace")
+        except FileNotFoundError:
+            continue
         for line in text[:text.rfind("\n") + 1].splitlines():
             found = RESULT.match(line)
             if found and found.group(1) == "FAIL" and found.group(2) not in allowed:
