@@ -12,6 +12,13 @@ prep -top mfh_ul_ctx
 read_slang -D SYNTHESIS -D FORMAL -I gate/rtl gate/rtl/mfh_pkg.sv gate/rtl/mfh_sram_sp.sv gate/rtl/mfh_ul_intake.sv gate/rtl/mfh_ul_ctx.sv --top mfh_ul_ctx --blackboxed-module mfh_ul_intake --blackboxed-module mfh_sram_sp
 prep -top mfh_ul_ctx
 
-[strategy sat]
-use sat
+# One partition a net rather than a bit, as in m50.eqy
+[collect *]
+join *
+
+# The sat strategy at depth 2 passed this module with the input of tree_q, a
+# register without reset, inverted. The sby strategy fails on that fault.
+[strategy sby]
+use sby
 depth 2
+engine smtbmc yices

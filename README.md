@@ -162,9 +162,13 @@ The interface is specified in `doc/ts_interface.rst`, and the file list is
 The test command is `make lint test elab mutants coverage formal`, which is what
 CI runs through `.ci/run`. Builds and test runs go side by side on `JOBS` jobs,
 the core count unless it is set (`make test JOBS=2`). `.ci/run` prints the wall
-time and the CPU seconds of every step. The unit benches are compiled at `-O0`
-and the buffer benches at `-O1`, because their C++ builds cost far more CPU
-time than their runs (`doc/results.rst`, CI run time).
+time and the CPU seconds of every step. The unit benches and the integration
+bench are compiled at `-O0` and the buffer benches at `-O1`, because their C++
+builds cost far more CPU time than their runs. A mutant row builds and runs the
+benches of its target one at a time, those that read the mutated file first,
+and stops at its first failing test. The unmutated result of each target is
+taken from `make test` when no file has changed since (`doc/results.rst`, CI
+run time).
 
 | target | what it does |
 |---|---|
