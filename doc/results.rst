@@ -501,7 +501,9 @@ array over 4,096 bits, a latch or a figure it cannot read. The core has no
 macros. Its units are kept as modules of their own, as in ``mfh_top``.
 
 We ran ``make synth-ts SYN_CORES=2`` on the final tree of the core, with the
-sm paired at the report, at a load average of about 9. It took 6 minutes.
+merge's output registers reset and the servo's step checked in the PHC,
+beside two layout runs at a load average of about 9. It took 7 min 19 s,
+6 min 14 s of it in Yosys. The figures below are from that run.
 
 .. list-table:: make synth-ts
    :header-rows: 1
@@ -509,17 +511,17 @@ sm paired at the report, at a load average of about 9. It took 6 minutes.
    * - figure
      - value
    * - standard cells
-     - 71,978
+     - 72,004
    * - standard-cell area
-     - 10,351.7 um2
+     - 10,337.6 um2
    * - flops
-     - 11,908
+     - 11,910
    * - worst setup slack at WC
-     - +668.4 ps
+     - +612.3 ps
    * - worst hold slack at WC
      - +47.2 ps
    * - worst setup slack at BC
-     - +951.5 ps
+     - +923.2 ps
    * - worst hold slack at BC
      - +10.8 ps
 
@@ -532,33 +534,33 @@ sm paired at the report, at a load average of about 9. It took 6 minutes.
      - flops
      - largest flop array (bits)
    * - ``mfh_ts_phc`` (``u_phc``)
-     - 8,386
-     - 1,056.7
-     - 627
+     - 8,276
+     - 1,041.5
+     - 629
      - ``group_q``, 192
    * - ``mfh_ts_proto`` (``u_proto``)
-     - 7,064
-     - 1,344.6
+     - 7,106
+     - 1,349.4
      - 2,389
      - ``sample_q``, 354
    * - ``mfh_ts_regs`` (``u_regs``)
-     - 14,227
-     - 1,967.6
+     - 14,017
+     - 1,949.6
      - 2,327
      - ``cfg_q``, 812
    * - ``mfh_ts_rx`` (``u_rx``)
-     - 9,903
-     - 1,494.9
+     - 9,791
+     - 1,484.2
      - 1,989
      - ``record_hdr_q``, 480
    * - ``mfh_ts_servo`` (``u_servo``)
-     - 23,090
-     - 3,114.8
+     - 23,359
+     - 3,133.4
      - 2,876
      - ``queue_q``, 708
    * - ``mfh_ts_tx`` (``u_tx``)
-     - 8,901
-     - 1,325.4
+     - 9,048
+     - 1,331.9
      - 1,698
      - ``out_data_q``, 512
    * - ``mfh_ts_top`` (own logic)
@@ -569,9 +571,9 @@ sm paired at the report, at a load average of about 9. It took 6 minutes.
 
 As in ``mfh_top``, the worst setup path is the APB read multiplexer of the
 registers, from ``paddr_i`` to ``prdata_o`` between the 30% port budgets. The
-PHC's count and step loop closes on its own with +1,396.2 ps into the
-seconds and +1,495.8 ps into the nanoseconds at WC, from the nominal
-increment in the registers through the carry-select adders. We read these two
+PHC's count and step loop, with the epoch and ``STEP_EN`` checks of the
+servo's step in its step select, closes on its own with +1,372.8 ps into the
+seconds and +1,475.4 ps into the nanoseconds at WC. We read these two
 figures from the same netlist with a one-off OpenSTA query, which is not part
 of the target.
 
@@ -707,7 +709,11 @@ Floorplan
 Every unit is placed at 40% core utilization with a square core, except the
 two buffers, which are placed at 25% (``PNR_FLOOR_<instance>`` in
 ``syn/syn.mk``) because their area is mostly macros and the halos around
-them. Macros are placed by the flow's macro placer with a 5 um halo
+them. Three units are placed lower because of their ports. The registers
+(25%, pins on adjacent tracks) are described above. The UL contexts have
+3,387 ports against 3,216 pin slots on the edge of a core at 40%, so they
+are placed at 35%, and the core's merge and RX tap at 20% and 35% (Time-sync
+core). Macros are placed by the flow's macro placer with a 5 um halo
 (``MACRO_PLACE_HALO``). The platform starts the standard-cell rows 2 um from
 every macro, so a 5 um halo leaves 6 um of rows in each channel between two
 banks.
@@ -799,13 +805,12 @@ parasitics are missing, or when the constraints name no reference pin or more
 than one. With ``LATENCY_STAGE=4_cts`` it reads the result of clock tree
 synthesis instead, with parasitics estimated from the placement.
 
-No unit has been routed since the target was written, and the routed results
-of the pacer, the ingress and the play-out were not kept, so the table
-gives the two units of this release that passed clock tree synthesis. Both
-were read from a copy of their run's ``4_cts`` results (``make
-pnr-latency-<instance> LATENCY_STAGE=4_cts``).
+The routed units were read by ``make pnr-<instance>`` itself. The timebase
+and the uplink buffer did not finish routing, so their rows were read from a
+copy of their run's ``4_cts`` results (``make pnr-latency-<instance>
+LATENCY_STAGE=4_cts``) and are marked so.
 
-.. list-table:: Clock latency at WC of the port reference flop after clock tree synthesis
+.. list-table:: Clock latency at WC of the port reference flop
    :header-rows: 1
 
    * - instance
@@ -813,24 +818,48 @@ pnr-latency-<instance> LATENCY_STAGE=4_cts``).
      - reference (ps)
      - smallest / median / largest (ps)
      - registers clocked earlier
-   * - ``u_timebase``
+   * - ``u_pacer``
+     - ``level_o[0]``
+     - 79.4
+     - 78.5 / 79.5 / 80.5
+     - 33% of 36
+   * - ``u_playout``
+     - ``advance_o``
+     - 144.2
+     - 142.3 / 144.9 / 147.1
+     - 25% of 682
+   * - ``u_egress``
+     - ``ahead_q[0]``
+     - 181.0
+     - 165.8 / 182.9 / 190.9
+     - 24% of 3,141
+   * - ``u_ul_ctx``
+     - ``busy_q[0]``
+     - 219.2
+     - 200.4 / 209.2 / 221.9
+     - 95% of 2,524
+   * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
      - 298.4 / 308.5 / 316.7
      - 22% of 5,016
-   * - ``u_ul_ctb``
+   * - ``u_ul_ctb`` (after clock tree synthesis)
      - ``_44346_``
      - 848.4
      - 659.4 / 845.2 / 1,110.1
      - 59% of 5,214
-   * - ``u_pacer``, ``u_ingress``, ``u_playout``
-     - not measured
+   * - ``u_ingress``
+     - not measured, its routed result was not kept
      -
      -
      -
 
-In both units the reference flop is an ordinary leaf, within 4 ps of the
-median. In the uplink buffer the smallest and the largest latency are both
+In every unit but the UL contexts the reference flop is an ordinary leaf,
+within 4 ps of the median. In the UL contexts it is among the last 5% of the
+leaves, 10.0 ps after the median, in a tree whose leaves all lie within
+21.5 ps of each other. The port delays are therefore referred to a clock at
+most 19 ps later than any flop of the unit, against 50 ps of uncertainty on
+every path, and the reference was kept. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -849,10 +878,10 @@ unrouted net and no negative setup or hold slack at WC and BC.
 
 The units below have finished, at the commit given, with the port delays
 referred to the unit's own clock (``make pnr-<instance>``, figures as
-``make pnr-table`` prints them). The pacer's RTL has not changed since its
-run or the ingress's, and the play-out was laid out with its registered
-requests. The pacer was checked with the 50 ps hold uncertainty described
-below, the ingress and the play-out with 20 ps.
+``make pnr-table`` prints them). The pacer and the play-out were laid out
+again on the current RTL, with the hold uncertainty of 20 ps described below,
+and the play-out gave the same figures as its run at eee0766. The ingress's
+RTL has not changed since its run.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
@@ -868,13 +897,13 @@ below, the ingress and the play-out with 20 ps.
      - DRC
      - unrouted
    * - ``u_pacer``
-     - b07585b
+     - 35e8798
      - 876
      - 0
      - 240.2
      - 42.3
      - +880.0 / +1,572.9
-     - +84.1 / +12.8
+     - +114.1 / +42.8
      - 0
      - 0
    * - ``u_ingress``
@@ -888,13 +917,33 @@ below, the ingress and the play-out with 20 ps.
      - 0
      - 0
    * - ``u_playout``
-     - eee0766
+     - 35e8798
      - 4,616
      - 0
      - 1,256.8
      - 47.7
      - +1,248.1 / +1,740.1
      - +57.0 / +14.5
+     - 0
+     - 0
+   * - ``u_egress``
+     - 35e8798
+     - 17,702
+     - 0
+     - 5,979.6
+     - 41.7
+     - +756.9 / +981.0
+     - +47.9 / +11.1
+     - 0
+     - 0
+   * - ``u_ul_ctx``
+     - 35e8798, placed at 35% (12a7f53)
+     - 17,688
+     - 1
+     - 6,701.7
+     - 39.8
+     - +536.9 / +974.5
+     - +43.1 / +8.5
      - 0
      - 0
 
@@ -928,10 +977,6 @@ and is not a release figure, which comes from the routed design.
      - global route, detailed route killed out of memory
      - +918.2 / +5.1 ps, 228 hold buffers at clock tree synthesis and 4 at
        global route
-   * - ``u_ul_ctx``
-     - eee0766
-     - started after the play-out, not finished
-     -
    * - ``u_dl_ctb``
      - 240c6c9, 8 lanes
      - global route, detailed route stopped
@@ -942,7 +987,7 @@ and is not a release figure, which comes from the routed design.
        ended with 9,325 violations, second at 80% with 2,736 after 53
        minutes, 11.9 GB)
      - +526.3 / +5.9 ps
-   * - ``u_egress``, ``u_sect_table``, ``u_ul_sched``
+   * - ``u_sect_table``, ``u_ul_sched``
      - 
      - not run
      -
@@ -969,6 +1014,142 @@ with the memory for its detailed route alone.
 
 The downlink buffer's run is from the earlier RTL and port delays, and the
 unit has changed since (the ring's allocation answer).
+
+Time-sync core
+~~~~~~~~~~~~~~
+
+The core has 72,004 cells (``make synth-ts``), over the 40,000 of one
+layout, so ``make pnr`` lays it out unit by unit as well, from the same
+``syn/config.mk`` and ``syn/constraints.sdc``. Each of its six units is a
+layout unit of its own. Both blocks have a ``u_regs``, so the core's layout
+units are named ``ts_<instance>`` (``TS_PNR_UNITS`` in ``syn/syn.mk``). The
+make rules build a ``ts_`` unit from ``rtl/mfh_ts_top.f`` without the carrier
+parameter, and ``make synth-ts-units`` strips the prefix to find the
+instance in ``mfh_ts_top``. ``make pnr`` runs the core's units after the
+scheduler's, and ``make pnr-table`` lists them as well. The reset
+synchronizer and the counter sums of ``mfh_ts_top`` (407 cells) are not laid
+out.
+
+``make synth-ts-units`` prints the unit table from the netlist of ``make
+synth-ts``, which it synthesizes again only when the RTL is newer, and fails
+when a unit of the core is in no layout unit or has 40,000 cells or more. It
+passes. ``make pnr-synth-ts_<instance>`` synthesizes one unit as ``make
+pnr`` builds it and checks its cells against 40,000. We ran all six, one at
+a time with ``SYN_CORES=2`` beside two layout runs, in 42 to 129 s each, and
+all six pass. After the changes to the PHC, the merge and the servo we ran
+those three again (54 to 141 s), and the table gives their new figures. The
+ports are counted from each unit's own netlist.
+
+.. list-table:: Layout units of the time-sync core
+   :header-rows: 1
+
+   * - instance
+     - module
+     - cells in the core (``make synth-ts-units``)
+     - cells alone (``make pnr-synth-<instance>``)
+     - ports
+     - core utilization
+   * - ``ts_u_phc``
+     - ``mfh_ts_phc``
+     - 8,276
+     - 8,395
+     - 1,376
+     - 40%
+   * - ``ts_u_rx``
+     - ``mfh_ts_rx``
+     - 9,791
+     - 9,822
+     - 1,783
+     - 35%
+   * - ``ts_u_tx``
+     - ``mfh_ts_tx``
+     - 9,048
+     - 9,050
+     - 2,267
+     - 20%
+   * - ``ts_u_proto``
+     - ``mfh_ts_proto``
+     - 7,106
+     - 7,029
+     - 1,590
+     - 40%
+   * - ``ts_u_servo``
+     - ``mfh_ts_servo``
+     - 23,359
+     - 23,185
+     - 1,992
+     - 40%
+   * - ``ts_u_regs``
+     - ``mfh_ts_regs``
+     - 14,017
+     - 13,949
+     - 1,864
+     - 40%
+
+Every unit of the core takes the whole configuration struct (812 bits), so
+the units have many ports for their size. With pins two tracks apart on M4
+and M5 (48 nm pitch) the die edge holds about 10 pins per um. For a square
+core of the cells' area over the utilization, the merge's ports would take
+94% of its edge at 40% and the RX tap's 70%. They are placed at 20% and
+35%, which brings both to about two thirds, where the other four units are
+at 40% (54% to 66%). These are estimates from the cell area, because no unit
+of the core has been placed.
+
+No unit of the core has been laid out. The machine's layout runs were taken
+by the scheduler's units, so ``make pnr-ts_<instance>`` has not been run,
+and the core's timing is known only from ``make synth-ts``.
+
+``make synth-ts-paths`` runs the check of Paths between units on the core,
+with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. Its
+first run took 25 s and failed with 4 feed-throughs and 6 paths through two
+or more unit boundaries, all of them on the servo's step and the step
+counters:
+
+- ``u_servo`` drove its step valid combinationally from the epoch of
+  ``u_phc`` (it drops a sample whose epoch is no longer current) and from
+  the configuration of ``u_regs``,
+- ``u_phc`` drove its ``SERVO_STEP`` and ``STEP_DROPPED`` events
+  combinationally from the servo's step valid and from software's step in
+  ``u_regs``, and the counter sums of ``mfh_ts_top`` took them to the
+  counters in ``u_regs``.
+
+.. list-table:: Paths of the first make synth-ts-paths run
+   :header-rows: 1
+
+   * - path
+     - units passed
+   * - ``u_phc.epoch_o`` to ``u_phc.servo_step_valid_i``
+     - ``u_servo``
+   * - ``u_phc.epoch_o`` to ``u_regs.cnt_inc_i``
+     - ``u_servo``, ``u_phc``
+   * - ``u_regs.cfg_o`` to ``u_phc.servo_step_valid_i``
+     - ``u_servo``
+   * - ``u_regs.cfg_o`` to ``u_regs.cnt_inc_i``
+     - ``u_servo``, ``u_phc``
+   * - ``u_regs.sw_step_valid_o`` to ``u_regs.cnt_inc_i``
+     - ``u_phc``
+   * - ``u_servo.servo_step_valid_o`` to ``u_regs.cnt_inc_i``
+     - ``u_phc``
+
+We removed them in the RTL:
+
+- The servo now requests its step with the sample's epoch and a bit for a
+  step that needs ``STEP_EN``, and the PHC makes both checks itself. Its
+  step is taken or dropped in the same cycle as before.
+- The PHC registers its ``SERVO_STEP`` and ``STEP_DROPPED`` events, so
+  those two counters count one cycle later, as ``ts_interface.rst`` now
+  says (Counters). Design review row T9 gives the reason.
+
+``make synth-ts-paths`` now finds no feed-through between the core's units
+and no path through two or more boundaries, and passes (30 s).
+
+``make gls-ts`` runs one exchange on the netlist of ``make synth-ts``,
+started from X (test plan, Gate-level run of the core). Its first run found
+``m_axis_tlast_o`` and ``m_axis_tuser_o`` unknown from reset until the first
+transmit beat, because the merge's registers for ``tkeep``, ``tlast`` and
+``tuser`` had no reset. They are reset now, and on the netlist of 72,004
+cells the run passes with every control output known from cycle 4, in
+reset.
 
 Formal proofs
 -------------
@@ -1530,6 +1711,12 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
 The play-out and timebase rows were run again after the downlink changes
 (``python3 dv/mutants/run.py --jobs 1 --units playout``, then ``timebase``).
 The other rows of this table are from the earlier run with ``--jobs 2``.
+
+After the merge's output registers were given a reset and the servo's step
+checks moved into the PHC, the rows on those files were run again with
+``JOBS=2 python3 dv/mutants/run.py --ids m57 m59 m60 m61 m62 m63 m64 m67
+--jobs 2``. Each still applies by its old text, and each has the outcome
+above, caught the same way (5 killed, 3 proved equivalent).
 
 The rows of the fourth and fifth draws were run on the present RTL with
 ``JOBS=2 python3 dv/mutants/run.py --timeout 2400 --ids m46 ... m55 m71``, and

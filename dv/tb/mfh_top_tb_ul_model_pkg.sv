@@ -344,9 +344,11 @@ package mfh_top_tb_ul_model_pkg;
       x.c_release = c;
       x.release_why = why;
       // free cycle by cause, seen here in the cycle E(n) is reached, in the
-      // step or abandon cycle, or in the cycle of the ending first beat
+      // step or abandon cycle, or in the cycle of the ending first beat. A
+      // first beat in the expiry's own free cycle frees the context there.
       if (why == "expiry" || why == "step" || why == "disable") x.c_free = c - 1;
       else if (why == "drained") x.c_free = c;
+      else if (dl.block_time(c + 1) >= x.e_ns) x.c_free = c;
       else x.c_free = c + 1;
       foreach (slot_owner[s]) if (slot_owner[s] == x) slot_owner[s] = null;
       if (fill == x) begin
@@ -628,6 +630,14 @@ package mfh_top_tb_ul_model_pkg;
           return;
         end
         older = slot_owner[ring_ptr];
+        // expiry in this cycle comes first, and the slot is released with it
+        if (older != null && dl.block_time(c + 1) >= older.e_ns) begin
+          hit("ul_first_beat_in_expiry_free_cycle");
+          if (older.has_pending()) hit("ul_late_at_expiry");
+          count_pending(older, c + 1, C_UL_LATE, c - 1, c + 1 + UL_SLACK, 1);
+          free_ctx(older, c + 1, "expiry");
+          older = null;
+        end
         if (older != null) begin
           hit("ul_overrun");
           if (cur != null && cur.ctx == older) hit("ul_overrun_with_frame_on_wire");

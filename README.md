@@ -16,9 +16,9 @@ count and symbol timing are chosen at run time through APB registers.
 
 This is release 1.0. Every feature below is built and runs at the top level,
 every acceptance figure of the specification is measured by the make target
-named beside it, and no test fails. The layout of the block on ASAP7 has not
-been completed, which the known issues below describe with the best figures
-reached.
+named beside it, and one top-level test fails. The layout of the block on
+ASAP7 has not been completed. The known issues below describe both, the
+layout with the best figures reached.
 
 ```
             +-----------+   row writes   +--------+  column reads  +---------+
@@ -181,10 +181,13 @@ run time).
 | make model | Murphi models of the slot rings and the PTP exchange (outside CI, needs the rumur package) |
 | make synth | full-size synthesis on ASAP7 with timing and the rotator area share (outside CI) |
 | make synth-ts | synthesis of the whole time-sync core on ASAP7 with timing at both corners (outside CI) |
+| make synth-ts-units | the core's unit table from the netlist of make synth-ts, each layout unit checked under 40,000 cells (outside CI) |
+| make synth-ts-paths | combinational paths between flops through more than one layout unit of the core, from the RTL (outside CI) |
 | make synth-units | synthesis by unit at MAX_PRB_P = 64, each layout unit checked under 40,000 cells (outside CI) |
 | make synth-paths | combinational paths between flops through more than one layout unit, from the RTL (outside CI) |
-| make pnr | place and route on ASAP7 at MAX_PRB_P = 64, unit by unit from the same config and SDC (outside CI) |
+| make pnr | place and route on ASAP7 of both blocks, unit by unit from the same config and SDC, the scheduler at MAX_PRB_P = 64 (outside CI) |
 | make gls | the test `gls_one_symbol` in Icarus on the netlist of make synth-units, started from X (outside CI) |
+| make gls-ts | the test `gls_ts_one_exchange` in Icarus on the netlist of make synth-ts, started from X (outside CI) |
 
 Verilator 5, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, Icarus
 Verilog and OpenROAD-flow-scripts are expected on PATH. `.ci/run` installs the
@@ -201,7 +204,8 @@ Debian packages it needs.
 | first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| unit and top-level tests | all pass | 276 passed, 0 failed (85 top-level, 191 unit) | make test |
+| unit and top-level tests | all pass | 276 passed, 0 failed (85 top-level, 191 unit), before the seven `top_ul_first_beat_at_expiry_*` tests were added | make test |
+| top-level tests of the scheduler with the cover-point result | all pass | 92 passed, 0 failed, every cover point hit | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
@@ -212,7 +216,7 @@ Debian packages it needs.
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
-| DL and UL slot ring models | no error | no error, 201,527 and 36,584 states (not rerun in this release) | make model |
+| DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,452 lines, 98.5% of 952 branches, 108 of 108 cover points | make coverage |
 | planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), the rows of the buffer, the UL contexts, m46 to m55 and m71 run on this RTL | make mutants |
 | `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 | 24 min 34 s and 11,079 CPU-s on 8 cores, passed; not measured on 2 cores in this release (see known issues) | .ci/run |
@@ -237,20 +241,33 @@ synth-units`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit, top-level and integration tests of the core | all pass | 123 passed, 0 failed (42 top-level, 1 integration with the scheduler, 80 unit) | make test |
+| unit, top-level and integration tests of the core | all pass | 124 passed, 0 failed (42 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
 | RX and TX timestamp error against the exact line time, random phases, tagged and untagged | one phase step (12.2 ps) plus the interpolation error (3.1 ps at the clamp) and 2^-16 ns rounding | -2.4 to +13.9 ps at the rate clamp, 0 to 12.4 ps elsewhere | make test-ts |
 | time error in every cycle from the 128th Sync, -50, 0 (asymmetric link) and +50 ppm, links of 0.5 and 50 us, noise of plus or minus 0.25 ns | under 1 ns | 0.13 to 0.38 ns over the eight closed-loop cases (a symmetric link at 0 ppm is not run) | make test-ts |
 | LOCKED after the first Sync | within 64 Syncs | 10 to 26 Sync intervals | make test-ts |
 | power-up with the PHC at 0 and the master at 1.7e9 s, no SET | locks | LOCKED after 12 Sync intervals, time error at most 0.219 ns | make test-ts |
 | first downlink beats on the exact cycle of their instant under the core's PHC, and a servo step abandoning the schedule | all, resumes | pass | make test-ts-int |
-| worst setup slack at the slow corner, whole core, after synthesis | 0 or more | +668.4 ps (71,978 cells) | make synth-ts |
+| worst setup slack at the slow corner, whole core, after synthesis | 0 or more | +612.3 ps (72,004 cells) | make synth-ts |
 | largest flop array | at most 4,096 bits | 812 bits (register configuration) | make synth-ts |
+| every layout unit of the core under 40,000 cells | all 6 | all 6, the largest the servo with 23,185 cells alone | make synth-ts-units, make pnr-synth-ts_u_servo |
+| paths between flops through two or more layout units | none | none (6 before the PHC took over the servo's step checks) | make synth-ts-paths |
+| every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | not run | make pnr |
+| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_ts_one_exchange`, control outputs known from cycle 4 (in reset), 536 cycles | make gls-ts |
 | PHC nanoseconds below 10^9, time rising except in step cycles, step bit exactly then | proved | proved, unbounded (k-induction) | make formal-ts-phc |
 | TX merge loses, duplicates or reorders no egress beat, no Delay_Req inside a frame | proved | proved, unbounded (k-induction, depth 6) | make formal-ts-tx |
 | a TX report and a Delay_Resp taken only for the outstanding Delay_Req | proved | proved, unbounded (k-induction, depth 2) | make formal-ts-proto |
 | servo integral and rate within their clamps | proved | proved, unbounded (induction), RATE_LIMIT held constant | make formal-ts-servo |
 | PTP exchange model: no sample from two exchanges, always back to waiting | no error | no error, 479,544 states | make model |
 | planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, 26 min 40 s on one make at a time (JOBS=2) | make mutants |
+
+`make pnr` lays the core out unit by unit as well, from the same config and
+SDC, because it has 72,004 cells. Its six units are the layout units
+`ts_u_phc`, `ts_u_rx`, `ts_u_tx`, `ts_u_proto`, `ts_u_servo` and `ts_u_regs`
+(`TS_PNR_UNITS` in `syn/syn.mk`), named with a `ts_` prefix because both
+blocks have a `u_regs`, and `make pnr-ts_u_servo` and so on runs one. The
+reset synchronizer and counter sums of `mfh_ts_top` are not laid out. The
+split and the cell counts are in `doc/results.rst` (Layout, Time-sync core),
+and the gate-level run of the core in `doc/test_plan.rst`.
 
 ## Known issues
 
@@ -318,12 +335,15 @@ synth-units`).
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
   and took 37 minutes on a loaded machine after its synthesis. Its SRAM models drive X
   on read data after a write, because the Liberty does not say what the
-  macro shows then.
-- Time-sync core: it has not been laid out. It has 71,978 cells after
+  macro shows then. The core's run (`make gls-ts`) is zero-delay on the
+  netlist of `make synth-ts` in the same way, and runs one exchange without
+  a VLAN tag, backpressure, a rate change or error frames.
+- Time-sync core: it has not been laid out. It has 72,004 cells after
   synthesis, over the 40,000 of a layout unit, so the architecture's target
-  of `make pnr` on the whole core as one unit is not met, and no split into
-  layout units has been made. Its timing is known only from `make synth-ts`,
-  with ideal clocks and wires, and it has no gate-level run.
+  of `make pnr` on the whole core as one unit is not met. It is split into
+  six layout units, each under 40,000 cells, but `make pnr` has not been run
+  on any of them, because the machine's layout runs were taken. Its timing
+  is known only from `make synth-ts`, with ideal clocks and wires.
 - Time-sync core: the epoch is a 2-bit count of steps, so an exchange that
   spans four or more steps is not seen as older. With `SYNC_TIMEOUT` at 0, a
   two-step Sync whose Follow_Up is lost stays held, and can pair with the
