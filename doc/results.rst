@@ -2163,8 +2163,8 @@ the timebase and the two top-level benches run for longer.
 
 A mutant row rebuilds the benches that read its mutated file, and the
 compiler cache saves little there. In m31, 5 of the 28 compilations of the
-egress bench were cache hits, and the rebuild took 47
-CPU-s against 60 without a cache. The fault changes the generated header of
+egress bench were cache hits, and the rebuild took 47 CPU-s against 60 without
+a cache. The fault changes the generated header of
 the bench, and every model file includes the precompiled header that holds
 it. So a row costs about one build of its bench, whatever the cache holds.
 
@@ -2175,24 +2175,40 @@ bits of the ingress are compared, and fewer bits are left as free inputs.
 The sat strategy at depth 2 passed the ingress with the input of
 ``check_format_bad_q``, a register without reset, inverted, so both proofs
 now use the sby strategy (smtbmc with yices, depth 2), which fails on that
-fault. Each new script failed on a variant with an inverted register input
-(m50) or an inverted ``m_axis_tuser_o`` (m53), and passed on the mutant. The
-sat strategy did fail on the same kind of variant of the play-out
-(``ready_q``, reset) and of the TX merge (``out_last_q``, loaded under an
-enable), so the proofs of m33, m45, m52 and m57 were left as they were.
+fault. Each new script failed on a variant with that inverted register input
+(m50) or with ``m_axis_tuser_o`` inverted (m53), and passed on the mutant.
 
-.. list-table:: eqy proofs, ``eqy -j 1``, CPU-s
+We then probed the other proofs that used the sat strategy, each with one
+planted variant of its module applied to the gate side:
+
+- m33: the mutated line made ``own_d = !own_q``. The proof fails, as it must.
+- m45: ``ready_q``, a register with reset, loaded with ``!ready_d``. The
+  proof fails.
+- m52: ``tree_q``, a register without reset, loaded with ``~tree_d`` on top
+  of the mutant. The sat proof passed, so m52 now uses one partition a net
+  and the sby strategy as well, which fails on this variant and passes on the
+  mutant. A second variant, the smaller input taken on the mutated line,
+  fails under the old script too.
+- m57: ``out_last_q`` loaded with ``!in_last``. The proof fails.
+
+The proofs of m29, m59 and m64 use the sby strategy and were not probed in
+this work (m59 and m64 were probed when they were written, above).
+
+.. list-table:: eqy proofs of the mutant, CPU-s
    :header-rows: 1
 
    * - row
      - before (sat, one partition a bit)
      - now (sby, one partition a net)
    * - m50
-     - 463
-     - 210
+     - 463 (``-j 1``)
+     - 210 (``-j 1``)
    * - m53
-     - 525
-     - 257
+     - 525 (``-j 1``)
+     - 257 (``-j 1``)
+   * - m52
+     - 107 (``-j 1``)
+     - 97 (``-j 2``)
 
 The changes:
 
