@@ -51,7 +51,8 @@ def copy_tree(dest, target):
     def skip(folder, names):
         if Path(folder) == ROOT:
             return [name for name in names if name in ("build", ".git")]
-        return [name for name in names if name == "formal" or name.endswith((".log", ".dat"))]
+        return [name for name in names
+                if name in ("formal", "results") or name.endswith((".log", ".dat"))]
 
     shutil.rmtree(dest, ignore_errors=True)
     shutil.copytree(ROOT, dest, symlinks=True, ignore=skip)
@@ -66,7 +67,11 @@ def first_failure(folder, allowed):
     for log in sorted(folder.glob("*.log")) + sorted(folder.glob("results/*.txt")):
         if log.name == "build.log":
             continue
-        text = log.read_text(errors="replace")
+        # The per-test runner clears its result files when it starts
+        try:
+            text = log.read_text(errors="replace")
+        except FileNotFoundError:
+            continue
         for line in text[:text.rfind("\n") + 1].splitlines():
             found = RESULT.match(line)
             if found and found.group(1) == "FAIL" and found.group(2) not in allowed:
