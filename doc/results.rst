@@ -2235,3 +2235,66 @@ target (52 s) as well. m03 and m06 took 179 CPU-s together, m03 killed by
 We also measured, and did not take, building the mutant benches without
 line coverage: it saves about 10% of a build (egress 54 against 60 CPU-s,
 registers 147 against 162, both at ``-j1``).
+
+We also started the top-level bench with its model code at ``-O2``
+(``OPT_FAST``). One model file alone had taken over 6 minutes of CPU when we
+stopped the build, against 358 CPU-s for the whole build at the default
+``-Os``, so it was not taken and its run time was not measured.
+
+After these changes we ran ``.ci/run`` once on two cores, on a clean clone of
+main at de0d035 with an empty HOME (``env -i HOME=/tmp/ci2home PATH="$PATH"
+CI=true JOBS=2 taskset -c 0,1 bash .ci/run``). Two layout runs were pinned to
+the other six cores. The figures are those that ``.ci/run`` printed.
+
+.. list-table:: ``.ci/run``, two cores, ``JOBS=2``
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - CPU-s
+     - result
+   * - ``make lint``
+     - 18 s
+     - 11
+     - passed
+   * - ``make test``
+     - 2,083 s
+     - 3,286
+     - 407 passed, 0 failed
+   * - ``make elab``
+     - 7 s
+     - 6
+     - passed
+   * - ``make mutants``
+     - 2,558 s
+     - 4,446
+     - failed, see below
+   * - ``make coverage``
+     - 15 s
+     - 6
+     - 99.6% of 3,471 lines, 98.5% of 960 branches, 109 of 109 cover points
+   * - ``make formal`` beside the steps above
+     - 889 s
+     - 825
+     - 20 proofs passed, the play-out cover in 529 s
+   * - whole run
+     - 4,681 s (78 min 1 s)
+     - 8,584
+     - failed
+
+Every unmutated result came from ``make test``. ``make mutants`` reported 54
+rows (43 killed, 9 proved equivalent, 2 waived) and then stopped with an
+error in row m66. The per-test runner of ``test-ts`` clears its result files
+when it starts, and the mutant's copy held those of ``make test``, one of
+which was removed while ``run.py`` read it. The rows m66 to m71 were not
+reported. ``run.py`` now leaves the result files out of the copy and skips a
+file that is removed while it reads. With that change m66, m68 and m70 were
+run again (``JOBS=2 taskset -c 0,1 python3 dv/mutants/run.py --ids m66 m68
+m70``), and each was killed by ``ts_timestamps``. That took 588 CPU-s,
+including the rebuild of the time-sync top-level bench and its unmutated run,
+for which no result of ``make test`` was there to reuse. m67, m69 and m71 and
+``.ci/run`` as a whole were not run again.
+
+The run stays inside the bound of 120 minutes but not well under 60. ``make
+test`` alone took 35 minutes of two cores, and the mutant rows still cost
+about one bench build each.

@@ -168,7 +168,8 @@ builds cost far more CPU time than their runs. A mutant row builds and runs the
 benches of its target one at a time, those that read the mutated file first,
 and stops at its first failing test. The unmutated result of each target is
 taken from `make test` when no file has changed since (`doc/results.rst`, CI
-run time).
+run time). On two cores `.ci/run` took 78 min 1 s (measured with `JOBS=2
+taskset -c 0,1 bash .ci/run` on a clean clone, see known issues).
 
 | target | what it does |
 |---|---|
@@ -219,7 +220,7 @@ Debian packages it needs.
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,452 lines, 98.5% of 952 branches, 108 of 108 cover points | make coverage |
 | planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), the rows of the buffer, the UL contexts, m46 to m55 and m71 run on this RTL | make mutants |
-| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 | 24 min 34 s and 11,079 CPU-s on 8 cores, passed; not measured on 2 cores in this release (see known issues) | .ci/run |
+| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | 78 min 1 s and 8,584 CPU-s on 2 cores (`JOBS=2 taskset -c 0,1`, layout runs on the other six), failed in make mutants (see known issues); 24 min 34 s and 11,079 CPU-s on 8 cores before the changes of this release | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -322,14 +323,26 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   start cycle, so its EDF and start-rule checks are exact only with
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
-- `.ci/run` took 24 min 34 s on 8 cores (clean clone, empty HOME) and
-  11,079 CPU-s: `make test` 3,465, `make mutants` 6,753 (60 rows: 49
-  killed, 9 proved equivalent, 2 waived) and `make formal` 838. Two cores
-  would need over 90 minutes, inside the bound of 120 minutes but not the aim
-  of 30 nor far inside the bound, and the time on two cores was not
-  measured. A mutant row still builds and runs every bench of its test
-  target, and the eqy proofs of one-bit reversals (m50, m53) take about 400 s
-  each.
+- CI on two cores is inside the bound of 120 minutes but not well under 60.
+  `.ci/run` on a clean clone of main at de0d035 (`env -i ... JOBS=2 taskset
+  -c 0,1 bash .ci/run`, layout runs on the other six cores) took 78 min 1 s
+  and 8,584 CPU-s: `make test` 2,083 s and 3,286 CPU-s (407 passed, 0
+  failed), `make mutants` 2,558 s and 4,446 CPU-s, `make formal` beside them
+  889 s and 825 CPU-s, and lint, elab and coverage 40 s together. On 8 cores
+  the previous release took 11,079 CPU-s. Every mutant row rebuilds its
+  bench in full, because the compiler cache cannot reuse model files once a
+  generated header changes, and `make test` alone needs over half an hour of
+  two cores.
+- That run failed in `make mutants`: `dv/mutants/run.py` stopped with an
+  error in row m66, when the per-test runner removed a result file copied
+  from `make test` while the runner read it. 54 rows were reported (43
+  killed, 9 proved equivalent, 2 waived), and the rows of `test-ts` (m66,
+  m68, m70) and m67, m69 and m71 were not reported. The runner now leaves
+  those files out of the copy and skips a file that is removed while it
+  reads. With that fix m66, m68 and m70 were run again (`python3
+  dv/mutants/run.py --ids m66 m68 m70`) and each was killed by
+  `ts_timestamps`. m67, m69 and m71 were not run again, and `.ci/run` was
+  not run again after the fix.
 - The gate-level run is zero-delay on the netlist of `make synth-units`,
   before placement, with no clock tree, hold buffers or SDF timing. It runs
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
