@@ -51,7 +51,8 @@ def copy_tree(dest, target):
     def skip(folder, names):
         if Path(folder) == ROOT:
             return [name for name in names if name in ("build", ".git")]
-        return [name for name in names if name == "formal" or name.endswith((".log", ".dat"))]
+        return [name for name in names
+                if name in ("formal", "results") or name.endswith((".log", ".dat"))]
 
     shutil.rmtree(dest, ignore_errors=True)
     shutil.copytree(ROOT, dest, symlinks=True, ignore=skip)
@@ -66,8 +67,7 @@ def first_failure(folder, allowed):
     for log in sorted(folder.glob("*.log")) + sorted(folder.glob("results/*.txt")):
         if log.name == "build.log":
             continue
-        # A per-test bench clears its result files when it starts, so a file
-        # listed here can be gone when it is read. The next poll sees the new ones.
+        # The per-test runner clears its result files when it starts
         try:
             text = log.read_text(errors="replace")
         except FileNotFoundError:
