@@ -2312,8 +2312,15 @@ file that is removed while it reads. With that change m66, m68 and m70 were
 run again (``JOBS=2 taskset -c 0,1 python3 dv/mutants/run.py --ids m66 m68
 m70``), and each was killed by ``ts_timestamps``. That took 588 CPU-s,
 including the rebuild of the time-sync top-level bench and its unmutated run,
-for which no result of ``make test`` was there to reuse. m67, m69 and m71 and
-``.ci/run`` as a whole were not run again.
+for which no result of ``make test`` was there to reuse.
+
+After the change ``.ci/run`` passed on a clean clone of 77be732 with an empty
+HOME and ``JOBS=8``, with two layout runs on six of the eight cores (load
+average about 20). It took 1,964 s (32 min 44 s) and 10,716 CPU-s: ``make
+test`` 936 s and 4,073 CPU-s (407 passed, 0 failed), ``make mutants`` 981 s
+and 5,534 CPU-s (60 rows, 49 killed, 9 proved equivalent, 2 waived), ``make
+formal`` 1,561 s and 1,077 CPU-s (20 passed), and coverage as above. It was
+not run on two cores again.
 
 The run stays inside the bound of 120 minutes but not well under 60. ``make
 test`` alone took 35 minutes of two cores, and the mutant rows still cost

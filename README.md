@@ -205,7 +205,7 @@ Debian packages it needs.
 | first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| unit and top-level tests | all pass | 276 passed, 0 failed (85 top-level, 191 unit), before the seven `top_ul_first_beat_at_expiry_*` tests were added | make test |
+| unit and top-level tests | all pass | 407 passed, 0 failed, both blocks (`.ci/run` at 77be732) | make test |
 | top-level tests of the scheduler with the cover-point result | all pass | 92 passed, 0 failed, every cover point hit | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
@@ -218,9 +218,9 @@ Debian packages it needs.
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
-| lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,452 lines, 98.5% of 952 branches, 108 of 108 cover points | make coverage |
-| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), the rows of the buffer, the UL contexts, m46 to m55 and m71 run on this RTL | make mutants |
-| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | 78 min 1 s and 8,584 CPU-s on 2 cores (`JOBS=2 taskset -c 0,1`, layout runs on the other six), failed in make mutants (see known issues); 24 min 34 s and 11,079 CPU-s on 8 cores before the changes of this release | .ci/run |
+| lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 109 of 109 cover points | make coverage |
+| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), every row run on this RTL (`.ci/run` at 77be732) | make mutants |
+| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 32 min 44 s and 10,716 CPU-s on 8 cores at 77be732, with two layout runs on six of them; 78 min 1 s and 8,584 CPU-s on 2 cores at de0d035 (`JOBS=2 taskset -c 0,1`), which failed in make mutants (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -259,7 +259,7 @@ synth-units`).
 | a TX report and a Delay_Resp taken only for the outstanding Delay_Req | proved | proved, unbounded (k-induction, depth 2) | make formal-ts-proto |
 | servo integral and rate within their clamps | proved | proved, unbounded (induction), RATE_LIMIT held constant | make formal-ts-servo |
 | PTP exchange model: no sample from two exchanges, always back to waiting | no error | no error, 479,544 states | make model |
-| planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, 26 min 40 s on one make at a time (JOBS=2) | make mutants |
+| planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, every row run on this RTL (`.ci/run` at 77be732) | make mutants |
 
 `make pnr` lays the core out unit by unit as well, from the same config and
 SDC, because it has 72,004 cells. Its six units are the layout units
@@ -337,10 +337,12 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   killed, 9 proved equivalent, 2 waived), and the rows of `test-ts` (m66,
   m68, m70) and m67, m69 and m71 were not reported. The runner now leaves
   those files out of the copy and skips a file that is removed while it
-  reads. With that fix m66, m68 and m70 were run again (`python3
-  dv/mutants/run.py --ids m66 m68 m70`) and each was killed by
-  `ts_timestamps`. m67, m69 and m71 were not run again, and `.ci/run` was
-  not run again after the fix.
+  reads. With that fix `.ci/run` passed on a clean clone at 77be732 with an
+  empty HOME on 8 cores, six of which it shared with two layout runs (load
+  average about 20): 32 min 44 s and 10,716 CPU-s, `make test` 936 s and
+  4,073 CPU-s (407 passed, 0 failed), `make mutants` 981 s and 5,534 CPU-s
+  (60 rows: 49 killed, 9 proved equivalent, 2 waived), `make formal`
+  1,561 s and 1,077 CPU-s (20 passed). It was not run on 2 cores again.
 - The gate-level run is zero-delay on the netlist of `make synth-units`,
   before placement, with no clock tree, hold buffers or SDF timing. It runs
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
