@@ -1007,11 +1007,17 @@ and is not a release figure, which comes from the routed design.
        ended with 9,325 violations, second at 80% with 2,736 after 53
        minutes, 11.9 GB)
      - +526.3 / +5.9 ps
-   * - ``u_sect_table``, ``u_ul_sched``
-     - 
-     - not run
-     -
    * - ``u_regs``
+     - 35e8798
+     - detailed route, at 20% of its first pass with no violation when
+       these figures were written. Global placement took 24 minutes of
+       routability iterations, with the ports on adjacent tracks
+     - +13.5 / +19.6 ps at global route, no hold buffers
+   * - ``u_sect_table``
+     - 35e8798
+     - global route, running when these figures were written
+     - +590.6 / +16.4 ps after clock tree synthesis, no hold buffers
+   * - ``u_ul_sched``
      -
      - not run
      -

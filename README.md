@@ -282,9 +282,10 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   33e05ae) was stopped in its second pass with 2,736 violations left after
   two hours. The downlink buffer at 8 lanes (+909.5 ps, +18.0 ps at
   35e8798) was stopped at 20% of its first pass at 17.2 GB and rising,
-  before it took the machine's memory. The registers and the section table
-  were started at 35e8798 and had not finished when these figures were
-  written, and the UL scheduler has not been laid out. Timing of the whole
+  before it took the machine's memory. The registers (in detailed route,
+  +13.5 ps and +19.6 ps at global route) and the section table (in global
+  route) were started at 35e8798 and had not finished when these figures
+  were written, and the UL scheduler has not been laid out. Timing of the whole
   block is known only from `make synth`, with ideal clocks and wires
   (`doc/results.rst`, Layout).
 - The registers have 40,549 cells at 64 PRBs, over the 40,000 of a layout
