@@ -17,16 +17,17 @@ export JOBS
 all: lint test elab
 
 # VERILATOR BUILDS
-# $(call vl_build,folder,top module,arguments) generates the model and compiles it in
-# a sub-make, so its C++ files share the job slots of the calling make. Call it on a
-# recipe line that starts with +. The model files are not grouped, because a one-line
-# RTL change then leaves most of them as they were and a mutant build takes them
-# from the compiler cache. Every $display is flushed, so a mutant run can stop at
-# the first FAIL line in a bench log.
+# $(call vl_build,folder,top module,arguments,C++ levels) generates the model and
+# compiles it in a sub-make, so its C++ files share the job slots of the calling make.
+# Call it on a recipe line that starts with +. The C++ levels are make variables of the
+# generated makefile (UNIT_OPT in dv/common/common.mk), Verilator's defaults when left
+# out. The model files are not grouped, because a one-line RTL change then leaves most
+# of them as they were and a mutant build takes them from the compiler cache. Every
+# $display is flushed, so a mutant run can stop at the first FAIL line in a bench log.
 VERILATE  = verilator --cc --exe --main --timing --verilate-jobs 1 --autoflush $(COVERAGE_VFLAGS)
 vl_build  = mkdir -p $(1) && \
             { $(VERILATE) --top-module $(2) -Mdir $(1) -o V$(2) $(3) && \
-              $(MAKE) --no-print-directory -C $(1) -f V$(2).mk; } > $(1)/build.log 2>&1 || \
+              $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(4); } > $(1)/build.log 2>&1 || \
             { tail -40 $(1)/build.log; echo "FAIL $(subst /,_,$(patsubst $(BUILD)/%,%,$(1)))_build see $(1)/build.log"; exit 1; }
 
 # BENCH RUNS
@@ -126,7 +127,7 @@ include syn/syn.mk
 TEST_FIRST := test-top test-ts-int test-timebase test-ts
 
 test:
-	@bash dv/run_tests.sh $(filter $(TEST_FIRST),$(TEST_TARGETS)) \
+	@bash dv/run_tests.sh $(filter $(TEST_TARGETS),$(TEST_FIRST)) \
 	  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 $(BUILD)/test/%.log: FORCE
@@ -134,12 +135,12 @@ $(BUILD)/test/%.log: FORCE
 	@$(MAKE) --no-print-directory $* > $@ 2>&1; echo $$? > $(BUILD)/test/$*.status
 
 # PROOFS
-# The play-out proof and its cover run for several minutes each, far longer than
-# the other tasks, so they start first.
-FORMAL_FIRST := formal-playout
+# The targets whose proofs or covers run for several minutes start first, longest
+# first, so that no long task ends alone on one core.
+FORMAL_FIRST := formal-playout formal-ts-servo formal-egress formal-ctb
 
 formal:
-	@SUMMARY=formal bash dv/run_tests.sh $(filter $(FORMAL_FIRST),$(FORMAL_TARGETS)) \
+	@SUMMARY=formal bash dv/run_tests.sh $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) \
 	  $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 
 # COVERAGE

@@ -2,8 +2,17 @@
 
 UNIT_RESULT_PKG := dv/common/mfh_unit_result_pkg.sv
 
-# C++ optimisation of the unit benches. Their builds take minutes of CPU at -O2
-# and their runs seconds, and every mutant row rebuilds its bench, so they are
-# compiled at -O0. One flag set for every bench also lets the compiler cache share
-# the Verilator runtime objects between them.
-UNIT_CFLAGS := -CFLAGS -O0
+# C++ OPTIMISATION
+# The last argument of vl_build. The model code of a unit bench is compiled at -O0,
+# because its build takes minutes of CPU and its run seconds, and every mutant row
+# rebuilds it. The buffer benches run for about a minute and the top-level benches
+# for many, so their model code is compiled at -O1, which builds faster than
+# Verilator's default -Os and runs faster too.
+#
+# The Verilator runtime library is compiled at -O2 in every bench. Each assertion
+# asks it whether assertions are on, twice in every evaluation, and at -O0 or -Os
+# that took a quarter to a third of a bench run. Every bench compiles it with the
+# same flags, so the compiler cache builds it once.
+UNIT_OPT   := OPT_FAST=-O0 OPT_GLOBAL=-O2
+BUFFER_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O2
+TOP_OPT    := OPT_FAST=-O1 OPT_GLOBAL=-O2

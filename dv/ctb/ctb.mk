@@ -6,9 +6,7 @@ CTB_TRACK   := dv/ctb/ctb_track_checker.sv dv/ctb/ctb_track_monitor.sv
 CTB_TB      := $(UNIT_RESULT_PKG) dv/ctb/ctb_model.sv dv/ctb/tb_ctb.sv $(CTB_TRACK) dv/ctb/ctb_track_bind.sv
 CTB_PROPS   := formal/ctb/ctb_addr_props.sv dv/ctb/ctb_track_checker.sv formal/ctb/ctb_dl_noloss.sv \
                dv/ctb/tb_ctb_props.sv
-# The buffer benches run for about a minute in all, so unlike the other unit
-# benches they stay optimized, at -O1, which builds faster than -O2 and runs as fast.
-CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
+CTB_VFLAGS  := --assert -O2 -Wno-fatal --x-assign unique --x-initial unique -Irtl
 CTB_SEED    ?= 1
 # Cheapest first, because a mutant row runs them in this order and stops at its first failure
 CTB_BENCHES := props ul dl
@@ -18,13 +16,16 @@ CTB_BENCHES := props ul dl
 CTB_FORMAL_ADDR := small full_range full_routing full_skew full_address full_injective
 
 $(CTB_BUILD)/dl/Vtb_ctb: $(CTB_RTL) $(CTB_TB) rtl/mfh_assert.svh dv/ctb/ctb.mk
-	+@$(call vl_build,$(@D),tb_ctb,$(CTB_VFLAGS) -GWRITE_ROWS=1 -GSEED=$(CTB_SEED) $(CTB_RTL) $(CTB_TB))
+	+@$(call vl_build,$(@D),tb_ctb,$(CTB_VFLAGS) -GWRITE_ROWS=1 -GSEED=$(CTB_SEED) $(CTB_RTL) \
+	  $(CTB_TB),$(BUFFER_OPT))
 
 $(CTB_BUILD)/ul/Vtb_ctb: $(CTB_RTL) $(CTB_TB) rtl/mfh_assert.svh dv/ctb/ctb.mk
-	+@$(call vl_build,$(@D),tb_ctb,$(CTB_VFLAGS) -GWRITE_ROWS=0 -GSEED=$(CTB_SEED) $(CTB_RTL) $(CTB_TB))
+	+@$(call vl_build,$(@D),tb_ctb,$(CTB_VFLAGS) -GWRITE_ROWS=0 -GSEED=$(CTB_SEED) $(CTB_RTL) \
+	  $(CTB_TB),$(BUFFER_OPT))
 
 $(CTB_BUILD)/props/Vtb_ctb_props: $(CTB_RTL) $(CTB_PROPS) rtl/mfh_assert.svh dv/ctb/ctb.mk
-	+@$(call vl_build,$(@D),tb_ctb_props,$(CTB_VFLAGS) -GSEED=$(CTB_SEED) $(CTB_RTL) $(CTB_PROPS))
+	+@$(call vl_build,$(@D),tb_ctb_props,$(CTB_VFLAGS) -GSEED=$(CTB_SEED) $(CTB_RTL) \
+	  $(CTB_PROPS),$(BUFFER_OPT))
 
 # The three benches run side by side under make -j, and every one runs when another fails
 $(CTB_BUILD)/dl.log $(CTB_BUILD)/ul.log: $(CTB_BUILD)/%.log: $(CTB_BUILD)/%/Vtb_ctb FORCE

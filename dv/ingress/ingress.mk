@@ -14,7 +14,7 @@ COVERAGE_LOGS += $(INGRESS_BUILD)/test.log
 
 $(INGRESS_BUILD)/Vtb_ingress: $(INGRESS_DEPS)
 	+@$(call vl_build,$(@D),tb_ingress,--assert --timescale 1ns/1ps -O2 --x-assign unique \
-	  --x-initial unique $(UNIT_CFLAGS) $(INC) +incdir+dv/ingress $(INGRESS_RTL) $(INGRESS_TB))
+	  --x-initial unique $(INC) +incdir+dv/ingress $(INGRESS_RTL) $(INGRESS_TB),$(UNIT_OPT))
 
 # Registers start from random values, so no result can lean on a zero reset.
 $(INGRESS_BUILD)/test.log: $(INGRESS_BUILD)/Vtb_ingress FORCE

@@ -4,20 +4,19 @@ TS_PHC_BUILD  := build/ts_phc
 TS_PHC_RTL    := rtl/mfh_ts_pkg.sv rtl/mfh_ts_phc.sv
 TS_REGS_RTL   := rtl/mfh_pkg.sv rtl/mfh_ts_pkg.sv rtl/mfh_counters.sv rtl/mfh_ts_regs.sv
 TS_PHC_SEED   ?= 1
-TS_PHC_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl \
-                 $(UNIT_CFLAGS)
+TS_PHC_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl
 
 .PHONY: test-ts-phc
 
 $(TS_PHC_BUILD)/phc/Vtb_ts_phc: $(TS_PHC_RTL) rtl/mfh_assert.svh $(UNIT_RESULT_PKG) \
                                 dv/ts_phc/tb_ts_phc.sv dv/ts_phc/ts_phc.mk
 	+@$(call vl_build,$(@D),tb_ts_phc,$(TS_PHC_VFLAGS) -GSEED=$(TS_PHC_SEED) $(TS_PHC_RTL) \
-	  $(UNIT_RESULT_PKG) dv/ts_phc/tb_ts_phc.sv)
+	  $(UNIT_RESULT_PKG) dv/ts_phc/tb_ts_phc.sv,$(UNIT_OPT))
 
 $(TS_PHC_BUILD)/regs/Vtb_ts_regs: $(TS_REGS_RTL) rtl/mfh_assert.svh $(UNIT_RESULT_PKG) \
                                   dv/ts_phc/tb_ts_regs.sv dv/ts_phc/ts_phc.mk
 	+@$(call vl_build,$(@D),tb_ts_regs,$(TS_PHC_VFLAGS) -GSEED=$(TS_PHC_SEED) $(TS_REGS_RTL) \
-	  $(UNIT_RESULT_PKG) dv/ts_phc/tb_ts_regs.sv)
+	  $(UNIT_RESULT_PKG) dv/ts_phc/tb_ts_regs.sv,$(UNIT_OPT))
 
 # Both benches run side by side, and each runs when the other fails
 $(TS_PHC_BUILD)/phc.log: $(TS_PHC_BUILD)/phc/Vtb_ts_phc FORCE

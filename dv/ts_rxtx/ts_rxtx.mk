@@ -8,13 +8,13 @@ TS_RXTX_DEPS   := $(TS_RXTX_RTL) $(TS_RXTX_INC) $(TS_RXTX_TB) dv/ts_rxtx/tests_t
                   dv/ts_rxtx/ts_rxtx.mk
 TS_RXTX_SEED   ?= 1
 TS_RXTX_VFLAGS := --assert -O2 -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl \
-                  -Idv/ts_rxtx $(UNIT_CFLAGS)
+                  -Idv/ts_rxtx
 
 .PHONY: test-ts-rxtx
 
 $(TS_RXTX_BUILD)/sim/Vtb_ts_rxtx: $(TS_RXTX_DEPS)
 	+@$(call vl_build,$(@D),tb_ts_rxtx,$(TS_RXTX_VFLAGS) -GSEED=$(TS_RXTX_SEED) $(TS_RXTX_RTL) \
-	  $(TS_RXTX_TB))
+	  $(TS_RXTX_TB),$(UNIT_OPT))
 
 $(TS_RXTX_BUILD)/test.log: $(TS_RXTX_BUILD)/sim/Vtb_ts_rxtx FORCE
 	@$(call bench_run,$< +verilator+seed+$(TS_RXTX_SEED) +verilator+rand+reset+2,$@,ts_rxtx)

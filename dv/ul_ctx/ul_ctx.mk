@@ -9,13 +9,13 @@ UL_CTX_TB     := $(UNIT_RESULT_PKG) dv/ul_ctx/tb_ul_ctx.sv
 UL_CTX_DEPS   := $(UL_CTX_RTL) $(UL_CTX_TB) dv/ul_ctx/tests_ul_ctx.svh rtl/mfh_assert.svh \
                  dv/ul_ctx/ul_ctx.mk
 UL_CTX_VFLAGS := --assert --timescale 1ns/1ps -O2 -Wno-fatal --x-assign unique --x-initial unique \
-                 -Irtl -Idv/ul_ctx $(UNIT_CFLAGS)
+                 -Irtl -Idv/ul_ctx
 
 .PHONY: test-ul-ctx
 
 $(UL_CTX_BUILD)/Vtb_ul_ctx: $(UL_CTX_DEPS)
 	+@$(call vl_build,$(@D),tb_ul_ctx,$(UL_CTX_VFLAGS) -GSEED=$(UL_CTX_SEED) $(UL_CTX_RTL) \
-	  $(UL_CTX_TB))
+	  $(UL_CTX_TB),$(UNIT_OPT))
 
 # Registers start from random values
 $(UL_CTX_BUILD)/test.log: $(UL_CTX_BUILD)/Vtb_ul_ctx FORCE
