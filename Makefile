@@ -24,9 +24,14 @@ all: lint test elab
 # out. The model files are not grouped, because a one-line RTL change then leaves most
 # of them as they were and a mutant build takes them from the compiler cache. Every
 # $display is flushed, so a mutant run can stop at the first FAIL line in a bench log.
+#
+# The precompiled header of the fast model code is built on its own first. Where the
+# slow code has the same level, the compiler cache then returns that header for the
+# slow code too, which saves a compile of about 6 CPU-s in every bench build.
 VERILATE  = verilator --cc --exe --main --timing --verilate-jobs 1 --autoflush $(COVERAGE_VFLAGS)
 vl_build  = mkdir -p $(1) && \
             { $(VERILATE) --top-module $(2) -Mdir $(1) -o V$(2) $(3) && \
+              $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(4) V$(2)__pch.h.fast.gch && \
               $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(4); } > $(1)/build.log 2>&1 || \
             { tail -40 $(1)/build.log; echo "FAIL $(subst /,_,$(patsubst $(BUILD)/%,%,$(1)))_build see $(1)/build.log"; exit 1; }
 

@@ -13,6 +13,6 @@ UNIT_RESULT_PKG := dv/common/mfh_unit_result_pkg.sv
 # asks it whether assertions are on, twice in every evaluation, and at -O0 or -Os
 # that took a quarter to a third of a bench run. Every bench compiles it with the
 # same flags, so the compiler cache builds it once.
-UNIT_OPT   := OPT_FAST=-O0 OPT_GLOBAL=-O2
-BUFFER_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O2
+UNIT_OPT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+BUFFER_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 TOP_OPT    := OPT_FAST=-O1 OPT_GLOBAL=-O2

@@ -21,6 +21,10 @@ MAX_WAIVERS = 2
 # it. Every model file includes the precompiled header, so a fault that changes
 # any generated header changes all of them.
 MAKE_ARGS = ["-j2"]
+# A rebuilt top-level bench runs only until the row's first failing test, which
+# comes early in the list, so a mutant's copy compiles its model code at -O0 like
+# a unit bench. Make test keeps TOP_OPT, because it runs every test.
+COPY_ARGS = ["TOP_OPT=$(UNIT_OPT)"]
 CACHE = Path(os.environ.get("CCACHE_DIR") or ROOT / "build" / "ccache")
 RESULT = re.compile(r"^(PASS|FAIL) (\S+)", re.M)
 RULE = re.compile(r"^([^\s#:]+): (.*)$", re.M)
@@ -163,7 +167,8 @@ def run_make(copy, target, timeout, log, allowed=None):
     deadline = time.monotonic() + timeout
     stop = None
     with log.open("w") as out:
-        process = subprocess.Popen(["make", "--no-print-directory", target] + MAKE_ARGS,
+        args = MAKE_ARGS + (COPY_ARGS if copy != ROOT else [])
+        process = subprocess.Popen(["make", "--no-print-directory", target] + args,
                                    cwd=copy, env=env, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         while process.poll() is None and time.monotonic() < deadline and not stop:
