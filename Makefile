@@ -21,9 +21,8 @@ all: lint test elab
 # compiles it in a sub-make, so its C++ files share the job slots of the calling make.
 # Call it on a recipe line that starts with +. The C++ levels are make variables of the
 # generated makefile (UNIT_OPT in dv/common/common.mk), Verilator's defaults when left
-# out. The model files are not grouped, because a one-line RTL change then leaves most
-# of them as they were and a mutant build takes them from the compiler cache. Every
-# $display is flushed, so a mutant run can stop at the first FAIL line in a bench log.
+# out. Every $display is flushed, so a mutant run can stop at the first FAIL line in a
+# bench log.
 #
 # The precompiled header of the fast model code is built on its own first. Where the
 # slow code has the same level, the compiler cache then returns that header for the

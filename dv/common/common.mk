@@ -16,3 +16,8 @@ UNIT_RESULT_PKG := dv/common/mfh_unit_result_pkg.sv
 UNIT_OPT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 BUFFER_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 TOP_OPT    := OPT_FAST=-O1 OPT_GLOBAL=-O2
+
+# Most files of a top-level model are small, and each compile of one mostly loads the
+# precompiled header of 100 MB or more, so Verilator joins them into four files.
+# The unit benches have few files, and Verilator does not join them.
+TOP_GROUPS := --output-groups 4

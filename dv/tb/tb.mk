@@ -15,7 +15,8 @@ TEST_TARGETS += test-top
 $(TB_BIN): $(shell cat $(RTL_F)) $(TB_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
             $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh $(TB_DIR)/tb.mk
 	+@$(call vl_build,$(TB_BUILD),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(INC) +incdir+$(TB_DIR) $(RTL_SRCS) $(TB_SRCS),$(TOP_OPT))
+	  --x-assign unique --x-initial unique $(TOP_GROUPS) $(INC) +incdir+$(TB_DIR) $(RTL_SRCS) \
+	  $(TB_SRCS),$(TOP_OPT))
 
 .PHONY: test-top
 test-top: $(TB_BIN)

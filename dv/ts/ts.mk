@@ -12,7 +12,8 @@ COVERAGE_EXTRA += $(addprefix $(TS_BUILD)/coverage/,$(addsuffix .dat,$(shell cat
 $(TS_BIN): $(shell cat $(TS_RTL_F)) $(TS_SRCS) $(TS_DIR)/mfh_ts_tb_tests.svh \
            $(TS_DIR)/mfh_ts_tb_err_tests.svh $(TS_DIR)/ts.mk
 	+@$(call vl_build,$(TS_BUILD),mfh_ts_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique $(INC) +incdir+$(TS_DIR) $(shell cat $(TS_RTL_F)) $(TS_SRCS),$(TOP_OPT))
+	  --x-assign unique --x-initial unique $(TOP_GROUPS) $(INC) +incdir+$(TS_DIR) \
+	  $(shell cat $(TS_RTL_F)) $(TS_SRCS),$(TOP_OPT))
 
 .PHONY: test-ts
 test-ts: $(TS_BIN)
