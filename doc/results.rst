@@ -2217,8 +2217,13 @@ planted variant of its module applied to the gate side:
   fails under the old script too.
 - m57: ``out_last_q`` loaded with ``!in_last``. The proof fails.
 
-The proofs of m29, m59 and m64 use the sby strategy and were not probed in
-this work (m59 and m64 were probed when they were written, above).
+- m29: on top of the mutant, the operand of the one state that multiplies by
+  the product (``mul_a = MUL_A_W'(product)``) XORed with 1. The proof fails
+  in partition ``mul_a_q``, as it must, after 187 s on two jobs (eqy
+  ``-j 2`` on the script as it stands).
+
+The proofs of m59 and m64 use the sby strategy and were probed when they were
+written, above.
 
 .. list-table:: eqy proofs of the mutant, CPU-s
    :header-rows: 1

@@ -348,8 +348,8 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   The sat strategy at that depth passed planted faults on registers without
   reset in the ingress and the UL contexts, so m50, m52 and m53 now use the
   sby strategy, which fails on those faults. The sat proofs of m33, m45 and
-  m57 failed on their planted faults as they should. The proof of m29 was
-  never probed with a planted fault (`doc/results.rst`, CI run time).
+  m57 failed on their planted faults as they should, and so did the sby
+  proof of m29 (`doc/results.rst`, CI run time).
 - The gate-level run is zero-delay on the netlist of `make synth-units`,
   before placement, with no clock tree, hold buffers or SDF timing. It runs
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
