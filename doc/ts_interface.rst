@@ -554,7 +554,8 @@ The Delay_Req timer starts when the first Sync is taken while
 due every ``DREQ_INTERVAL`` cycles, the first ``DREQ_INTERVAL`` cycles after
 that Sync. Clearing ``DREQ_EN`` stops the timer, and setting it again waits
 for the next Sync taken. Sequence numbers start at 0 after reset and rise by
-one per Delay_Req. ``DREQ_INTERVAL`` must exceed the longest egress frame in
+one per Delay_Req that falls due, so the number of a Delay_Req replaced
+before it left is missing on the wire. ``DREQ_INTERVAL`` must exceed the longest egress frame in
 beats plus 4, because a due Delay_Req replaces one that has not left yet.
 
 When a Delay_Req is due it becomes the outstanding exchange. If another was
@@ -1098,7 +1099,8 @@ A ``CMD`` write in access cycle ``w`` acts in cycle ``w + 1``:
   offset was formed) and, when one was formed, the offset, an sm sets
   ``t3``, ``t4``, sm (0 when far), SM_FAR and the path delay, and both set
   the rate. The copied registers keep their values until the
-  next SAMPLE command.
+  next SAMPLE command. A sample is finished in the cycle that sets
+  ``IRQ_STATUS.NEW_SAMPLE``, and a SAMPLE acting in that cycle copies it.
 
 Interrupts
 ~~~~~~~~~~
