@@ -2336,3 +2336,112 @@ not run on two cores again.
 The run stays inside the bound of 120 minutes but not well under 60. ``make
 test`` alone took 35 minutes of two cores, and the mutant rows still cost
 about one bench build each.
+
+Second two-core pass
+~~~~~~~~~~~~~~~~~~~~
+
+We then measured the two top-level benches and the mutant rows on two cores
+of our own (``nice -n 10 taskset -c 0,1``, at most two jobs, layout runs on
+the other six cores). Builds were timed as the user and system seconds of
+``make -j2 <bench binary>`` with ``CCACHE_DISABLE=1``, single tests by
+Verilator's own CPU count, whole benches as the user and system seconds of
+``make test-top`` or ``make test-ts`` at ``JOBS=2``, and a mutant row as those
+of ``dv/mutants/run.py --ids <row> --jobs 1`` on the build of its target.
+
+A profile (``perf record``) of ``top_normal_cp`` on the top-level bench, as it
+was built, put 38% of the run in two functions of the Verilator runtime
+library, ``VerilatedContext::assertCtlGet`` and ``assertOnMask``. The model
+has 758 assertions, and each one calls ``assertCtlGet`` twice in every
+evaluation to learn whether it is on. The library is compiled in files of its
+own, so these calls are never inlined, and it was compiled at ``-Os`` in the
+top-level benches and at ``-O0`` in the unit benches, because ``-CFLAGS``
+applies to it as well. Most of the rest of the run is the model itself.
+
+.. list-table:: Second pass, CPU-s
+   :header-rows: 1
+
+   * - measurement
+     - before
+     - now
+   * - ``top_normal_cp``, one run
+     - 45.1
+     - 28.7 (36.0 with only the library at ``-O2``)
+   * - four top-level tests on their seeds (``top_prefetch_on_last_beat``,
+       ``top_random_commits_1``, ``top_layers_1_to_16``, ``top_busy_writes``)
+     - 97.8
+     - 69.3
+   * - top-level bench build
+     - 478
+     - 293
+   * - ``make test-top``, 92 passed
+     - not measured
+     - 602 (model code at ``-O1``, not yet grouped)
+   * - time-sync top-level bench build
+     - 138
+     - 132
+   * - ``make test-ts``, 42 passed
+     - 187
+     - 136
+   * - integration bench build
+     - 378
+     - 184
+   * - integration test
+     - 64.5 (table above)
+     - 56.1
+   * - timebase bench run
+     - 53.5
+     - 38.7
+   * - buffer benches, build and run of all three
+     - 379 (table above)
+     - 366
+   * - row m31, egress, killed by ``egress_bench``
+     - 49.1
+     - 42.9
+   * - row m66, time-sync registers, killed by ``ts_timestamps``
+     - 132.3
+     - 97.6
+
+The builds of the "now" column compile the runtime library at ``-O2`` without
+the compiler cache, about 35 CPU-s that ``make test`` spends only once. The
+buffer benches took it from the cache. The
+m31 figures differ only in the slow precompiled header, and the m66 figures
+only in the level of the rebuilt model code.
+
+The changes:
+
+- The C++ levels are passed to the generated makefile as ``OPT_FAST``,
+  ``OPT_SLOW`` and ``OPT_GLOBAL`` (``UNIT_OPT``, ``BUFFER_OPT`` and
+  ``TOP_OPT`` in ``dv/common/common.mk``), no longer as ``-CFLAGS``. The model
+  code keeps its level (``-O0`` in the unit benches and the integration bench,
+  ``-O1`` in the buffer benches), and the runtime library is compiled at
+  ``-O2`` in every bench. It has the same flags everywhere, so the compiler
+  cache builds it once per run.
+- The two top-level benches compile their model code at ``-O1`` instead of
+  Verilator's default ``-Os``. It builds faster and runs faster.
+- The top-level, time-sync top-level and integration benches are verilated
+  with ``--output-groups 4``. Of the 103 files of the scheduler's bench, 72
+  were under 20 KB. The smallest took 1.2 CPU-s to compile, nearly all of it
+  spent loading the precompiled header of 105 MB. The egress bench, asked for four
+  groups, came out as before, so the unit benches are not grouped.
+- Each bench builds the precompiled header of its fast code first. Where the
+  slow code has the same level (unit and buffer benches), the slow header then
+  comes from the compiler cache. In the egress bench each header took 5.6 to
+  7.4 CPU-s, about a quarter of the build.
+- A mutant's copy compiles a rebuilt top-level bench at ``-O0``
+  (``COPY_ARGS`` in ``dv/mutants/run.py``), because the row stops at its first
+  failing test. The rows of ``test-ts`` (m66, m68, m70) are killed by
+  ``ts_timestamps``, the first test in its list. A row of a top-level bench
+  that survived would run every test at ``-O0``.
+- ``make test`` and ``make formal`` start their long targets first in the
+  order listed. The filter that picked them kept the order of the included
+  files, so the integration bench, the longest build, started fourth. The
+  covers of the play-out and servo proofs, the egress proof and the buffer
+  proofs now start first.
+
+We measured and did not take the runtime library at ``-O3`` (``top_normal_cp``
+37.2 CPU-s against 36.0 at ``-O2``). Nothing was changed in the eqy proofs. In
+the run at de0d035 the nine rows that end in a proof (m29, m33, m45, m50,
+m52, m53, m57, m59, m64) start first, and by the times of their log files
+they took about 18 of the 38 minutes of ``make mutants``. The mutant table
+names a target, not a test, and a unit bench runs its tests in one process in
+a fixed order, so no kill test could be moved to the front.
