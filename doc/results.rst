@@ -2445,3 +2445,63 @@ m52, m53, m57, m59, m64) start first, and by the times of their log files
 they took about 18 of the 38 minutes of ``make mutants``. The mutant table
 names a target, not a test, and a unit bench runs its tests in one process in
 a fixed order, so no kill test could be moved to the front.
+
+With these changes we ran ``.ci/run`` once on two cores, on a clean clone of
+8844c00 with an empty HOME (``env -i HOME=/tmp/ci2bhome PATH="$PATH" CI=true
+JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run``), with two layout runs pinned
+to the other six cores. The figures are those that ``.ci/run`` printed.
+
+.. list-table:: ``.ci/run``, two cores, ``JOBS=2``
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - CPU-s
+     - at de0d035
+     - result
+   * - ``make lint``
+     - 20 s
+     - 12
+     - 18 s, 11
+     - passed
+   * - ``make test``
+     - 2,021 s
+     - 2,646
+     - 2,083 s, 3,286
+     - 407 passed, 0 failed
+   * - ``make elab``
+     - 9 s
+     - 8
+     - 7 s, 6
+     - passed
+   * - ``make mutants``
+     - 2,393 s
+     - 4,120
+     - 2,558 s, 4,446 (stopped at m66)
+     - 49 killed, 9 proved equivalent, 2 waived
+   * - ``make coverage``
+     - 21 s
+     - 6
+     - 15 s, 6
+     - 99.6% of 3,471 lines, 98.5% of 960 branches, 109 of 109 cover points
+   * - ``make formal`` beside the steps above
+     - 1,195 s
+     - 957
+     - 889 s, 825
+     - 20 passed
+   * - whole run
+     - 4,465 s (74 min 25 s)
+     - 7,752
+     - 4,681 s, 8,584
+     - passed
+
+The run passed, and every row of the mutant table was reported, but it is
+still far from the aim of well under 60 minutes on two cores. ``make test``
+took 640 CPU-s less than before. Its wall time hardly fell, because ``make
+formal`` took 132 CPU-s more than at de0d035 and ran beside it. The 91
+top-level tests took 654.7 CPU-s by Verilator's own count, against 728.4 at
+de0d035, a smaller cut than on our two quiet cores (``top_normal_cp`` 37.7
+CPU-s here, 26.8 there), so the CPU seconds of one bench run vary by up to 40%
+with the load of the machine. ``make mutants`` took 326 CPU-s less. The rows
+that end in an eqy proof and the rebuild of a unit bench in every killed row
+are most of what is left.

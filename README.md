@@ -162,14 +162,17 @@ The interface is specified in `doc/ts_interface.rst`, and the file list is
 The test command is `make lint test elab mutants coverage formal`, which is what
 CI runs through `.ci/run`. Builds and test runs go side by side on `JOBS` jobs,
 the core count unless it is set (`make test JOBS=2`). `.ci/run` prints the wall
-time and the CPU seconds of every step. The unit benches and the integration
-bench are compiled at `-O0` and the buffer benches at `-O1`, because their C++
-builds cost far more CPU time than their runs. A mutant row builds and runs the
-benches of its target one at a time, those that read the mutated file first,
-and stops at its first failing test. The unmutated result of each target is
-taken from `make test` when no file has changed since (`doc/results.rst`, CI
-run time). On two cores `.ci/run` took 78 min 1 s (measured with `JOBS=2
-taskset -c 0,1 bash .ci/run` on a clean clone, see known issues).
+time and the CPU seconds of every step. The model code of the unit benches and
+the integration bench is compiled at `-O0`, because their C++ builds cost far
+more CPU time than their runs, and that of the buffer and top-level benches at
+`-O1`. The Verilator runtime library is compiled at `-O2` in every bench,
+because every assertion calls it in every evaluation (`dv/common/common.mk`).
+A mutant row builds and runs the benches of its target one at a time, those
+that read the mutated file first, and stops at its first failing test. The
+unmutated result of each target is taken from `make test` when no file has
+changed since (`doc/results.rst`, CI run time). On two cores `.ci/run` took
+74 min 25 s (measured with `env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`
+on a clean clone, see known issues).
 
 | target | what it does |
 |---|---|
@@ -220,7 +223,7 @@ Debian packages it needs.
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 109 of 109 cover points | make coverage |
 | planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), every row run on this RTL (`.ci/run` at 77be732) | make mutants |
-| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 32 min 44 s and 10,716 CPU-s on 8 cores at 77be732, with two layout runs on six of them; 78 min 1 s and 8,584 CPU-s on 2 cores at de0d035 (`JOBS=2 taskset -c 0,1`), which failed in make mutants (see known issues) | .ci/run |
+| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 32 min 44 s and 10,716 CPU-s on 8 cores at 77be732, with two layout runs on six of them; passed in 74 min 25 s and 7,752 CPU-s on 2 cores at 8844c00 (`JOBS=2 nice -n 5 taskset -c 0,1`, see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -323,17 +326,18 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   `m_axis_tready_i` high. The unit benches of the scheduler and the egress
   were written by the RTL's authors.
 - CI on two cores is inside the bound of 120 minutes but not well under 60.
-  `.ci/run` on a clean clone of main at de0d035 (`env -i ... JOBS=2 taskset
-  -c 0,1 bash .ci/run`, layout runs on the other six cores) took 78 min 1 s
-  and 8,584 CPU-s: `make test` 2,083 s and 3,286 CPU-s (407 passed, 0
-  failed), `make mutants` 2,558 s and 4,446 CPU-s, `make formal` beside them
-  889 s and 825 CPU-s, and lint, elab and coverage 40 s together. On 8 cores
-  the previous release took 11,079 CPU-s. Every mutant row rebuilds its
-  bench in full, because the compiler cache cannot reuse model files once a
-  generated header changes, and `make test` alone needs over half an hour of
-  two cores.
-- That run failed in `make mutants`: `dv/mutants/run.py` stopped with an
-  error in row m66, when the per-test runner removed a result file copied
+  `.ci/run` on a clean clone at 8844c00 (`env -i ... JOBS=2 nice -n 5
+  taskset -c 0,1 bash .ci/run`, layout runs on the other six cores) passed
+  in 74 min 25 s and 7,752 CPU-s: `make test` 2,021 s and 2,646 CPU-s (407
+  passed, 0 failed), `make mutants` 2,393 s and 4,120 CPU-s (60 rows: 49
+  killed, 9 proved equivalent, 2 waived), `make formal` beside them 1,195 s
+  and 957 CPU-s (20 passed), and lint, elab and coverage 50 s together. At
+  de0d035 the same run took 78 min 1 s and 8,584 CPU-s. The rows that end in
+  an eqy proof and the rebuild of a unit bench in every killed row are most
+  of what is left, because the compiler cache cannot reuse model files once
+  a generated header changes.
+- The run at de0d035 failed in `make mutants`: `dv/mutants/run.py` stopped
+  with an error in row m66, when the per-test runner removed a result file copied
   from `make test` while the runner read it. 54 rows were reported (43
   killed, 9 proved equivalent, 2 waived), and the rows of `test-ts` (m66,
   m68, m70) and m67, m69 and m71 were not reported. The runner now leaves
