@@ -285,7 +285,8 @@ The APB4 port is the scheduler's: ``psel_i``, ``penable_i``, ``pwrite_i``,
 every cycle outside reset, so an access completes in its access cycle, the
 cycle with ``psel_i`` and ``penable_i`` high. A write takes effect at the
 end of its access cycle ``w``, and the register reads the new value from
-``w + 1``.
+``w + 1``. A read of ``STATUS`` shows the core's state in its access cycle,
+so a read in a step cycle shows the new epoch.
 
 The PHC
 -------
@@ -596,7 +597,10 @@ been taken since, the exchange raises one Sync timeout, counted in
 ``SYNC_TIMEOUT``. The timer runs from the first Sync taken and only when
 ``SYNC_TIMEOUT`` is not 0. A Sync taken in the cycle the timeout would fire
 prevents it. A timeout also ends a wait for a Follow_Up, and the held Sync is
-discarded and counted in ``SYNC_DISCARDED``.
+discarded and counted in ``SYNC_DISCARDED``. The timer compares the cycles
+since the last Sync with the register as it reads in each cycle, so a
+``SYNC_TIMEOUT`` written below the cycles already passed fires in the first
+cycle that reads the new value.
 
 Samples
 ~~~~~~~
