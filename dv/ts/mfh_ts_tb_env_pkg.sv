@@ -456,6 +456,11 @@ package mfh_ts_tb_env_pkg;
                     "write 0x%03x = 0x%08x: PSLVERR %0b, expected %0b", addr, data, err, expect_err
                     ));
       if (expect_err) return;
+      note_write(addr, data, c);
+    endtask
+
+    // Bench and model bookkeeping of a write taken in access cycle c
+    function void note_write(int unsigned addr, logic [31:0] data, int c);
       apply_write(addr, data);
       if (addr == A_CTRL) begin
         model.ctrl_write(c, data);
@@ -476,7 +481,7 @@ package mfh_ts_tb_env_pkg;
         sw_step_value.frac = step_regs[3];
         model.sw_step(c + 1);
       end
-    endtask
+    endfunction
 
     task rd(input int unsigned addr, output logic [31:0] data, input bit expect_err = 0);
       logic err;
@@ -1097,6 +1102,7 @@ package mfh_ts_tb_env_pkg;
         img = '0;
         img_epoch = '0;
         img_valid = 1;
+        model.irq_event(2, c, c);
         tns_valid[c%8] = 1;
         tns_img[c%8] = img;
         tns_step[c%8] = 1;
@@ -1114,6 +1120,7 @@ package mfh_ts_tb_env_pkg;
       end else begin
         mfh_ts_step_t a;
         steps_seen++;
+        model.irq_event(2, c, c);
         step_cycles.push_back(c - 1);
         if (step_cycles.size() > 64) void'(step_cycles.pop_front());
         if (sw_step_cycle == c - 1) begin
@@ -1135,7 +1142,7 @@ package mfh_ts_tb_env_pkg;
       // while it was pending. Otherwise the PHC lost it.
       if (model.steps.size() > 0 && c - model.step_cycles[0] > STEP_WINDOW) begin
         if (sw_collide_cycle >= model.step_cycles[0]) begin
-          model.step_dropped(c);
+          model.step_dropped(sw_collide_cycle);
           steps_dropped_seen++;
         end else begin
           bench_error("servo step not taken by the PHC");
@@ -1451,6 +1458,7 @@ package mfh_ts_tb_env_pkg;
     endtask
 
     `include "mfh_ts_tb_err_tests.svh"
+    `include "mfh_ts_tb_probe_tests.svh"
     `include "mfh_ts_tb_tests.svh"
   endclass
 

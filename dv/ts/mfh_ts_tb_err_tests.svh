@@ -223,15 +223,16 @@ endtask
 
 // PHC TIME BY CYCLE
 // The image of the reference bench, one cycle after its sampler has updated it
-mfh_ts_time_t img_at[256];
-logic [EPOCH_W-1:0] epoch_at[256];
+localparam int IMG_RING = 1024;
+mfh_ts_time_t img_at[IMG_RING];
+logic [EPOCH_W-1:0] epoch_at[IMG_RING];
 
 task img_recorder();
   forever begin
     @(posedge vif.clk);
     #1;
-    img_at[(vif.cyc-1)%256]   = img;
-    epoch_at[(vif.cyc-1)%256] = img_epoch;
+    img_at[(vif.cyc-1)%IMG_RING]   = img;
+    epoch_at[(vif.cyc-1)%IMG_RING] = img_epoch;
   end
 endtask
 
@@ -864,7 +865,8 @@ task step_run(int adjust_at, bit drop_expected, output int servo_cycle, output i
   servo_cycle = -1;
   fork
     begin
-      if (adjust_at >= 0) wr_cmd_at(sync_cycle + adjust_at, CMD_ADJUST);
+      if (step_probe.size() > 0) timed_step_run(adjust_at, sync_cycle);
+      else if (adjust_at >= 0) wr_cmd_at(sync_cycle + adjust_at, CMD_ADJUST);
     end
     begin
       for (int n = 0; n < 400; n++) begin
@@ -1004,7 +1006,7 @@ task t_pps_rollover();
   w = vif.cyc + 6;
   wr_cmd_at(w, CMD_SET | CMD_SNAPSHOT);
   wait_cycles(4);
-  check_snapshot(img_at[w%256], epoch_at[w%256], "SNAPSHOT with SET");
+  check_snapshot(img_at[w%IMG_RING], epoch_at[w%IMG_RING], "SNAPSHOT with SET");
   if (pps_checked < 1000) bench_error($sformatf("pps_o checked in only %0d cycles", pps_checked));
 endtask
 
@@ -1032,8 +1034,8 @@ task t_snapshot_atomic();
   w = vif.cyc + 4;
   wr_cmd_at(w, CMD_SNAPSHOT);
   wait_cycles(2);
-  want  = img_at[w%256];
-  epoch = epoch_at[w%256];
+  want  = img_at[w%IMG_RING];
+  epoch = epoch_at[w%IMG_RING];
   // the second rolls over between these reads
   rd(A_SNAP_SEC_LO, v[0]);
   wait_cycles(40);
@@ -1059,7 +1061,7 @@ task t_snapshot_atomic();
   w = vif.cyc + 4;
   wr_cmd_at(w, CMD_SNAPSHOT);
   wait_cycles(2);
-  check_snapshot(img_at[w%256], epoch_at[w%256], "second snapshot");
+  check_snapshot(img_at[w%IMG_RING], epoch_at[w%IMG_RING], "second snapshot");
 endtask
 
 // The sample registers hold the copy until the next SAMPLE
@@ -2030,6 +2032,6 @@ task run_err_test(string name);
     "ts_same_cycle_clear": t_same_cycle_clear();
     "ts_same_cycle_servo_en": t_same_cycle_servo_en();
     "ts_same_cycle_queue_step": t_same_cycle_queue_step();
-    default: bench_error($sformatf("no test named %s", name));
+    default: run_probe_test(name);
   endcase
 endtask

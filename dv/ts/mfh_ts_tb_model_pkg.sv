@@ -21,6 +21,20 @@ package mfh_ts_tb_model_pkg;
     RX_TAKEN
   } rx_outcome_e;
 
+  // A counter or IRQ_STATUS event and the cycles in which the core may count it
+  typedef struct {
+    int kmin;
+    int kmax;
+  } count_window_t;
+
+  // Count cycles after the port cycle of an event, where the specification
+  // does not give them: tap checks, the exchange, the servo's queue and the
+  // Sync timeout. DELAY_REQ_TX, SERVO_STEP and STEP_DROPPED are exact.
+  localparam int TAP_LAT = 8;
+  localparam int EXCHANGE_LAT = 12;
+  localparam int SERVO_LAT = 240;
+  localparam int DREQ_DUE_LAT = 400;  // a due Delay_Req leaves after the latency and one egress frame
+
   // ARITHMETIC HELPERS
   function automatic wide_t floor_div(wide_t a, wide_t b);
     wide_t q;
@@ -143,6 +157,13 @@ package mfh_ts_tb_model_pkg;
     int last_event_cycle;
     logic [3:0] irq_events;  // IRQ_STATUS bits raised since the test last cleared them
 
+    // event log for reads in busy traffic
+    count_window_t cnt_log[TS_COUNTERS][$];
+    count_window_t irq_log[4][$];
+    int now;
+    int lat_lo;
+    int lat_hi;
+
     // exchange
     bit await_fu;
     mfh_ts_stamp_t held_t2;
@@ -225,11 +246,47 @@ package mfh_ts_tb_model_pkg;
       step_cycles.delete();
       last_event_cycle = -1000000;
       irq_events = 4'b0100;  // the first cycle after reset is a step cycle
+      foreach (cnt_log[c]) cnt_log[c].delete();
+      foreach (irq_log[b]) irq_log[b].delete();
+      at(0, 0, 0);
+    endfunction
+
+    // Port cycle of the events that follow and their count window
+    function void at(int cycle, int lo, int hi);
+      now = cycle;
+      lat_lo = lo;
+      lat_hi = hi;
+    endfunction
+
+    function void irq_event(int index, int kmin, int kmax);
+      irq_log[index].push_back('{kmin, kmax});
+      irq_events[index] = 1;
     endfunction
 
     function void count(mfh_ts_cnt_e c);
       if (counters[c] != 64'hFFFF_FFFF) counters[c]++;
-      if (CNT_ERROR_MASK[c]) irq_events[3] = 1;
+      cnt_log[c].push_back('{now + lat_lo, now + lat_hi});
+      if (CNT_ERROR_MASK[c]) irq_event(3, now + lat_lo, now + lat_hi);
+    endfunction
+
+    // Events of counter c that a read in access cycle r after a clear in
+    // access cycle w must show (definite) and may show (possible)
+    function void count_range(int c, int w, int r, output int definite, output int possible);
+      definite = 0;
+      possible = 0;
+      foreach (cnt_log[c][i]) begin
+        if (cnt_log[c][i].kmin >= w && cnt_log[c][i].kmax < r) definite++;
+        if (cnt_log[c][i].kmax >= w && cnt_log[c][i].kmin < r) possible++;
+      end
+    endfunction
+
+    function void irq_range(int index, int w, int r, output int definite, output int possible);
+      definite = 0;
+      possible = 0;
+      foreach (irq_log[index][i]) begin
+        if (irq_log[index][i].kmin >= w && irq_log[index][i].kmax < r) definite++;
+        if (irq_log[index][i].kmax >= w && irq_log[index][i].kmin < r) possible++;
+      end
     endfunction
 
     function longint lim();
@@ -287,6 +344,8 @@ package mfh_ts_tb_model_pkg;
       msg_type = b[h][3:0];
       if (!(msg_type inside {MSG_SYNC, MSG_FOLLOW_UP, MSG_DELAY_RESP})) return RX_IGNORED;
       last_event_cycle = cycle;
+      tick(cycle);
+      at(cycle, 0, TAP_LAT);
 
       if (bad) begin
         count(CNT_RX_BAD);
@@ -319,6 +378,7 @@ package mfh_ts_tb_model_pkg;
       seq = SEQ_W'(get_field(b, h + 30, 2));
       corr = wide_t'($signed(64'(get_field(b, h + 8, 8))));
       two_step = b[h+6][1];
+      at(cycle, 1, EXCHANGE_LAT);
       case (msg_type)
         MSG_SYNC:
         sync_msg_in(cycle, two_step, seq, corr, body, local_stamp(
@@ -391,7 +451,9 @@ package mfh_ts_tb_model_pkg;
       if (seq != SEQ_W'(dreq_next_seq))
         error(cycle, $sformatf("Delay_Req sequenceId %0d, expected %0d", seq, dreq_next_seq));
       dreq_next_seq = int'(seq) + 1;
+      at(cycle, -DREQ_DUE_LAT, 0);
       if (dreq_out) count(CNT_DELAY_RESP_TIMEOUT);
+      at(cycle, 0, 0);
       dreq_out = 1;
       dreq_seq = seq;
       dreq_has_t3 = 0;
@@ -404,6 +466,7 @@ package mfh_ts_tb_model_pkg;
       mfh_ts_stamp_t t3;
       tick(cycle);
       last_event_cycle = cycle;
+      at(cycle, 1, EXCHANGE_LAT);
       if (dreq_out && report.tag == dreq_seq && !dreq_has_t3) begin
         t3 = local_stamp(report.stamp, report.phase, longint'(cfg.tx_latency), cfg.inc_nominal);
         dreq_has_t3 = 1;
@@ -453,6 +516,11 @@ package mfh_ts_tb_model_pkg;
     function void tick(int cycle);
       if (timeout_armed && cfg.sync_timeout != 0 &&
           longint'(cycle) >= longint'(last_sync_cycle) + longint'(cfg.sync_timeout)) begin
+        int save_now, save_lo, save_hi;
+        save_now = now;
+        save_lo = lat_lo;
+        save_hi = lat_hi;
+        at(cycle, 0, EXCHANGE_LAT);
         timeout_armed = 0;
         count(CNT_SYNC_TIMEOUT);
         last_event_cycle = cycle;
@@ -463,8 +531,9 @@ package mfh_ts_tb_model_pkg;
         if (cfg.servo_en && (state == SERVO_ACQUIRE || state == SERVO_LOCKED)) begin
           state = SERVO_HOLDOVER;
           rate = integral;
-          irq_events[1] = 1;
+          irq_event(1, now + lat_lo, now + lat_hi);
         end
+        at(save_now, save_lo, save_hi);
       end
     endfunction
 
@@ -487,6 +556,7 @@ package mfh_ts_tb_model_pkg;
     function void servo_in(int cycle, ts_sample s);
       mfh_ts_state_e was;
       was = state;
+      at(cycle, 1, SERVO_LAT);
       s.cycle = cycle;
       last_event_cycle = cycle;
       samples.push_back(s);
@@ -500,8 +570,8 @@ package mfh_ts_tb_model_pkg;
       if (s.kind == SAMPLE_SM) servo_sm(cycle, s);
       else servo_ms(cycle, s);
       last.rate = RATE_W'(rate);
-      irq_events[0] = 1;
-      if (state != was) irq_events[1] = 1;
+      irq_event(0, now + lat_lo, now + lat_hi);
+      if (state != was) irq_event(1, now + lat_lo, now + lat_hi);
       if ($test$plusargs("TRACE"))
         $display(
             "TRACE %0d local %s master %0d.%09d",
@@ -685,7 +755,7 @@ package mfh_ts_tb_model_pkg;
       cfg.dreq_en = value[2];
       cfg.vlan_en = value[3];
       last_event_cycle = cycle;
-      if (state != SERVO_FREE_RUN && was_en != cfg.servo_en) irq_events[1] = 1;
+      if (state != SERVO_FREE_RUN && was_en != cfg.servo_en) irq_event(1, cycle, cycle + 3);
       if (was_en && !cfg.servo_en) begin
         state = SERVO_FREE_RUN;
         lock_run = 0;
@@ -717,15 +787,18 @@ package mfh_ts_tb_model_pkg;
       if (steps.size() == 0) return 0;
       step = steps.pop_front();
       void'(step_cycles.pop_front());
+      at(cycle, 1, 1);
       count(CNT_SERVO_STEP);
       return 1;
     endfunction
 
-    // The software command's step stands for both, so the epoch rises once
+    // The software command's step stands for both, so the epoch rises once.
+    // The cycle is the one in which the PHC took software's command.
     function void step_dropped(int cycle);
       if (steps.size() == 0) return;
       void'(steps.pop_front());
       void'(step_cycles.pop_front());
+      at(cycle, 1, 1);
       count(CNT_STEP_DROPPED);
       epoch = epoch - 1;
     endfunction

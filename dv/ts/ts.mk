@@ -10,7 +10,7 @@ TEST_TARGETS += test-ts
 COVERAGE_EXTRA += $(addprefix $(TS_BUILD)/coverage/,$(addsuffix .dat,$(shell cat $(TS_TESTS) 2> /dev/null | awk '!/^\#/ && NF {print $$1}')))
 
 $(TS_BIN): $(shell cat $(TS_RTL_F)) $(TS_SRCS) $(TS_DIR)/mfh_ts_tb_tests.svh \
-           $(TS_DIR)/mfh_ts_tb_err_tests.svh $(TS_DIR)/ts.mk
+           $(TS_DIR)/mfh_ts_tb_err_tests.svh $(TS_DIR)/mfh_ts_tb_probe_tests.svh $(TS_DIR)/ts.mk
 	+@$(call vl_build,$(TS_BUILD),mfh_ts_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(INC) +incdir+$(TS_DIR) $(shell cat $(TS_RTL_F)) $(TS_SRCS))
 

@@ -1,0 +1,1053 @@
+// ACCESSES ON CHOSEN CYCLES
+// A list of APB accesses, each on its own access cycle, at least two cycles
+// apart. Accesses two cycles apart run back to back, the setup of the second
+// in the cycle after the first access.
+typedef struct {
+  int access;
+  bit write;
+  int unsigned addr;
+  logic [31:0] data;
+  logic [31:0] rdata;
+  logic err;
+} timed_access_t;
+
+timed_access_t timed[$];
+
+task apb_timed();
+  while (apb_busy) @(negedge vif.clk);
+  apb_busy = 1;
+  foreach (timed[i]) begin
+    if (vif.cyc > timed[i].access - 1) begin
+      bench_error($sformatf("access for cycle %0d issued in cycle %0d", timed[i].access, vif.cyc));
+      continue;
+    end
+    wait_cycle(timed[i].access - 1);
+    vif.psel_i = 1;
+    vif.penable_i = 0;
+    vif.pwrite_i = timed[i].write;
+    vif.paddr_i = TS_APB_AW'(timed[i].addr);
+    vif.pwdata_i = timed[i].data;
+    vif.pstrb_i = timed[i].write ? 4'hF : 4'h0;
+    vif.pprot_i = 3'b000;
+    @(negedge vif.clk);
+    vif.penable_i = 1;
+    if (vif.cyc != timed[i].access)
+      bench_error($sformatf("access in cycle %0d, planned for %0d", vif.cyc, timed[i].access));
+    @(negedge vif.clk);
+    timed[i].rdata = apb_rdata_seen;
+    timed[i].err = apb_err_seen;
+    vif.psel_i = 0;
+    vif.penable_i = 0;
+    vif.pwrite_i = 0;
+    if (timed[i].write && timed[i].err === 1'b0)
+      note_write(timed[i].addr, timed[i].data, timed[i].access);
+  end
+  apb_busy = 0;
+endtask
+
+function void timed_push(int access, bit write, int unsigned addr, logic [31:0] data = 0);
+  int i;
+  i = timed.size();
+  while (i > 0 && timed[i-1].access > access) i--;
+  timed.insert(i, '{access, write, addr, data, '0, 1'b0});
+endfunction
+
+// Accesses of a step run, with access cycles relative to the stepping Sync
+timed_access_t step_probe[$];
+
+task timed_step_run(int adjust_at, int sync_cycle);
+  timed.delete();
+  if (adjust_at >= 0) timed_push(sync_cycle + adjust_at - 1, 1, A_CMD, CMD_ADJUST);
+  foreach (step_probe[i])
+    timed_push(sync_cycle + step_probe[i].access, step_probe[i].write, step_probe[i].addr,
+               step_probe[i].data);
+  apb_timed();
+  if (adjust_at >= 0 && sw_step_cycle != sync_cycle + adjust_at)
+    bench_error($sformatf("ADJUST taken in cycle %0d, planned for %0d", sw_step_cycle,
+                          sync_cycle + adjust_at));
+  foreach (step_probe[i])
+    foreach (timed[j])
+      if (timed[j].access == sync_cycle + step_probe[i].access) step_probe[i].rdata = timed[j].rdata;
+endtask
+
+function void probe_push(int rel, bit write, int unsigned addr, logic [31:0] data = 0);
+  step_probe.push_back('{rel, write, addr, data, '0, 1'b0});
+endfunction
+
+function logic [31:0] probe_read(int rel);
+  foreach (step_probe[i]) if (step_probe[i].access == rel) return step_probe[i].rdata;
+  return 'x;
+endfunction
+
+// COUNTERS AND IRQ_STATUS IN BUSY TRAFFIC
+// Reads and clears at random cycles while traffic runs. A read must lie
+// between the events the core must have counted since the last clear and
+// those it may have counted, from the count windows the model logs.
+int cnt_cleared_at[TS_COUNTERS];
+int irq_cleared_at[4];
+bit monitor_on;
+int monitor_reads;
+int monitor_clears;
+int monitor_irq_reads;
+int monitor_nonzero;
+
+function void monitor_reset();
+  foreach (cnt_cleared_at[c]) cnt_cleared_at[c] = 0;
+  foreach (irq_cleared_at[b]) irq_cleared_at[b] = 0;
+endfunction
+
+task monitor_read_counter(int c);
+  logic [31:0] v;
+  logic err;
+  int r;
+  int definite;
+  int possible;
+  apb_access(0, A_COUNTER + 4 * c, 0, v, err, r);
+  model.count_range(c, cnt_cleared_at[c], r, definite, possible);
+  monitor_reads++;
+  if (v != 0) monitor_nonzero++;
+  if (err !== 1'b0 || v < 32'(definite) || v > 32'(possible))
+    bench_error($sformatf(
+                "%s reads %0d in access cycle %0d, expected %0d to %0d since the clear in cycle %0d",
+                mfh_ts_cnt_e'(c),
+                v,
+                r,
+                definite,
+                possible,
+                cnt_cleared_at[c]
+                ));
+endtask
+
+task monitor_clear_counter(int c);
+  logic [31:0] v;
+  logic err;
+  int w;
+  apb_access(1, A_COUNTER + 4 * c, $urandom(), v, err, w);
+  if (err !== 1'b0) bench_error($sformatf("clear of %s answered with PSLVERR", mfh_ts_cnt_e'(c)));
+  cnt_cleared_at[c] = w;
+  monitor_clears++;
+endtask
+
+task monitor_irq(bit clear);
+  logic [31:0] v;
+  logic [3:0] mask;
+  logic err;
+  int r;
+  if (clear) begin
+    mask = 4'($urandom_range(1, 15));
+    apb_access(1, A_IRQ_STATUS, {28'h0, mask}, v, err, r);
+    foreach (irq_cleared_at[b]) if (mask[b]) irq_cleared_at[b] = r;
+    return;
+  end
+  apb_access(0, A_IRQ_STATUS, 0, v, err, r);
+  monitor_irq_reads++;
+  for (int b = 0; b < 4; b++) begin
+    int definite;
+    int possible;
+    model.irq_range(b, irq_cleared_at[b], r, definite, possible);
+    if ((definite > 0 && v[b] !== 1'b1) || (possible == 0 && v[b] !== 1'b0))
+      bench_error($sformatf(
+                  "IRQ_STATUS bit %0d reads %0b in access cycle %0d, %0d to %0d events since cycle %0d",
+                  b,
+                  v[b],
+                  r,
+                  definite,
+                  possible,
+                  irq_cleared_at[b]
+                  ));
+  end
+endtask
+
+task counter_monitor(int period);
+  while (monitor_on) begin
+    int pick;
+    wait_cycles($urandom_range(period / 2, period));
+    if (!monitor_on || vif.rst_ni !== 1'b1) continue;
+    pick = $urandom_range(99);
+    if (pick < 8) monitor_clear_counter($urandom_range(TS_COUNTERS - 1));
+    else if (pick < 18) monitor_irq(1);
+    else if (pick < 30) monitor_irq(0);
+    else monitor_read_counter($urandom_range(TS_COUNTERS - 1));
+  end
+endtask
+
+// Every counter once more in a quiet stretch. The model takes the value read
+// where it lies in its window, so the final check of the bench agrees.
+task monitor_final();
+  monitor_on = 0;
+  wait_quiet(4 * TS_COUNTERS + 40);
+  for (int c = 0; c < TS_COUNTERS; c++) begin
+    logic [31:0] v;
+    logic err;
+    int r;
+    int definite;
+    int possible;
+    apb_access(0, A_COUNTER + 4 * c, 0, v, err, r);
+    model.count_range(c, cnt_cleared_at[c], r, definite, possible);
+    if (v < 32'(definite) || v > 32'(possible)) begin
+      bench_error($sformatf(
+                  "%s reads %0d at the end, expected %0d to %0d", mfh_ts_cnt_e'(c), v, definite,
+                  possible));
+      model.counters[c] = longint'(definite);
+    end else model.counters[c] = longint'(v);
+  end
+  $display("INFO %s monitor: %0d counter reads (%0d not 0), %0d clears, %0d IRQ_STATUS reads",
+           test_name, monitor_reads, monitor_nonzero, monitor_clears, monitor_irq_reads);
+  if (monitor_reads < 200 || monitor_nonzero < 20 || monitor_clears < 20 || monitor_irq_reads < 30)
+    bench_error("the monitor read too little");
+endtask
+
+// ERROR FRAMES IN TRAFFIC
+// Frames the tap must drop or count as unmatched, tagged or not at random,
+// none of which may form a sample.
+int error_frames[11];
+
+function ts_frame error_frame(int kind, output bit ts_valid);
+  ptp_msg m;
+  ts_frame f;
+  ts_valid = 1;
+  case (kind)
+    0: begin
+      m = my_sync(16'($urandom()));
+      m.version = 4'd1;
+    end
+    1: m = my_sync(16'($urandom()));
+    2: begin
+      m = my_follow_up(16'($urandom()));
+      m.domain = master.domain + 8'd1;
+    end
+    3: begin
+      m = my_delay_resp(16'(model.dreq_seq));
+      m.requesting_port = OTHER_PORT;
+    end
+    4: begin
+      m = my_sync(16'($urandom()));
+      ts_valid = 0;
+    end
+    5: m = my_delay_resp(16'(model.dreq_seq) + 16'd1000);
+    6: m = my_delay_resp(16'(model.dreq_seq));
+    7: m = my_follow_up(master.seq + 16'd5000);
+    8: begin
+      m = my_sync(16'($urandom()));
+      m.source_port = OTHER_PORT;
+    end
+    9: begin
+      m = my_sync(16'($urandom()));
+      m.msg_type = 4'hB;
+    end
+    default: begin
+      m = my_sync(16'($urandom()));
+      m.ts_ns = 32'd1_000_000_000 + $urandom_range(1000);
+    end
+  endcase
+  m.vlan = $urandom_range(1);
+  m.vlan_tci = 16'($urandom());
+  if (kind == 6) m.length = (m.vlan ? 18 : 14) + 53;
+  f = m.build();
+  f.bad = (kind == 1);
+  return f;
+endfunction
+
+// Error frames, tagged and untagged Syncs, VLAN_EN changed after Delay_Reqs
+// and stretches with the MAC's tready low, until the monitor stops
+task traffic_mixer(logic [31:0] ctrl_base);
+  int next_error;
+  int dreqs_seen;
+  int syncs_seen;
+  int hold_until;
+  next_error = vif.cyc + $urandom_range(300, 2500);
+  dreqs_seen = dreq_senstamps_before;
+  syncs_seen = master.syncs_sent;
+  hold_until = -1;
+  while (monitor_on) begin
+    @(negedge vif.clk);
+    if (syncs_seen != master.syncs_sent) begin
+      syncs_seen = master.syncs_sent;
+      master.vlan = $urandom_range(1);
+    end
+    if (vif.cyc >= next_error) begin
+      int kind;
+      bit ts_valid;
+      ts_frame f;
+      // a Follow_Up with another sequenceId ends a two-step wait, so it is rare
+      kind = $urandom_range(10);
+      if (kind == 7 && $urandom_range(4) != 0) kind = 5;
+      f = error_frame(kind, ts_valid);
+      inject_rx(f, vif.cyc + 1, rx_ts_now(ts_valid));
+      error_frames[kind]++;
+      next_error = vif.cyc + $urandom_range(300, 2500);
+    end
+    if (dreqs_seen != dreq_senstamps_before) begin
+      dreqs_seen = dreq_senstamps_before;
+      if ($urandom_range(2) == 0) wr(A_CTRL, ctrl_base | ($urandom_range(1) ? CTRL_VLAN_EN : 0));
+    end
+    if (hold_until < 0 && $urandom_range(1999) == 0) hold_until = vif.cyc + $urandom_range(10, 120);
+    tready_hold = (hold_until >= vif.cyc);
+    if (hold_until >= 0 && hold_until < vif.cyc) hold_until = -1;
+  end
+  tready_hold = 0;
+endtask
+
+// Closed loop on this run's seed with every checker on: random frequency,
+// link, offset and Sync kind, tagged and untagged frames mixed with error
+// frames, the MAC at 50% ready with stalls, egress load, and the counter
+// and IRQ_STATUS monitor
+task t_random_mix();
+  loop_opts_t o;
+  string kinds;
+  o = loop_defaults();
+  o.ppb = longint'($urandom_range(100_000)) - 50_000;
+  o.two_step = $urandom_range(1);
+  o.vlan = $urandom_range(1);
+  o.offset_ns = longint'($urandom_range(500, 4000)) * ($urandom_range(1) ? 1 : -1);
+  o.link_ms_ns = $urandom_range(500, 4000);
+  o.link_sm_ns = o.link_ms_ns;
+  o.residence_ns = $urandom_range(1) ? 0 : 50;
+  tready_pct = 50;
+  eg_load_pct = 20;
+  eg_gap_pct = 10;
+  loop_start(o);
+  sync_index_from = 128;
+  monitor_reset();
+  monitor_on = 1;
+  fork
+    counter_monitor(60);
+    traffic_mixer(CTRL_SERVO_EN | CTRL_STEP_EN | CTRL_DREQ_EN);
+  join_none
+  run_syncs(150);
+  monitor_final();
+  if (model.state != SERVO_LOCKED) bench_error($sformatf("state %s at the end", model.state.name()));
+  if (te_checked == 0) bench_error("time error never measured");
+  kinds = "";
+  foreach (error_frames[k]) kinds = {kinds, $sformatf(" %0d", error_frames[k])};
+  $display("INFO %s error frames by kind:%s", test_name, kinds);
+endtask
+
+// STEP COUNTERS AND STATUS ON THE CYCLES OF A SERVO STEP
+// Each run starts from reset with the frames of step_run on the same cycles,
+// so the servo's step is taken in the same cycle t relative to the Sync.
+// SERVO_STEP and STEP_DROPPED count in t + 1, so a read in t + 1 shows 0 and
+// one in t + 2 shows 1, and a clear in t or t + 1 keeps the count.
+// IRQ_STATUS.STEP is set in the step cycle t + 1, so a clear then keeps it.
+// SNAPSHOT taken in t holds the time before the step, in t + 1 the stepped
+// time with the new epoch.
+task step_probe_run(int adjust_at, bit drop, string what, output int rel_seen);
+  int sync_cycle;
+  step_run(adjust_at, drop, rel_seen, sync_cycle);
+  step_probe.delete();
+  $display("INFO %s %s: servo step %0d cycles after the Sync", test_name, what, rel_seen);
+endtask
+
+task expect_probe(int rel, logic [31:0] want, string what);
+  logic [31:0] v;
+  v = probe_read(rel);
+  if (v !== want) bench_error($sformatf("%s reads 0x%08x, expected 0x%08x", what, v, want));
+endtask
+
+task t_step_count_cycle();
+  int rel;
+  int got;
+  int t;
+  logic [31:0] v;
+  mfh_ts_time_t want;
+  start_monitors();
+  fork
+    img_recorder();
+  join_none
+
+  // the cycle of the servo's step, alone
+  step_run(-1, 0, rel, got);
+  if (rel < 0) begin
+    bench_error("the stepping Sync gave no servo step");
+    return;
+  end
+  $display("INFO %s servo step taken in cycle t = Sync + %0d", test_name, rel);
+
+  // SERVO_STEP read in t + 1 and t + 3, then in t + 2
+  probe_push(rel + 1, 0, A_COUNTER + 4 * CNT_SERVO_STEP);
+  probe_push(rel + 3, 0, A_COUNTER + 4 * CNT_SERVO_STEP);
+  probe_push(rel + 5, 0, A_STATUS);
+  step_run(-1, 0, got, t);
+  if (got != rel) bench_error($sformatf("servo step after %0d cycles, first run %0d", got, rel));
+  expect_probe(rel + 1, 0, "SERVO_STEP in t + 1");
+  expect_probe(rel + 3, 1, "SERVO_STEP in t + 3");
+  v = probe_read(rel + 5);
+  if (v[1:0] != SERVO_ACQUIRE || v[3:2] != model.epoch || v[4] !== 1'b1 || v[5] !== 1'b0)
+    bench_error($sformatf(
+                "STATUS 0x%02x in t + 5, expected ACQUIRE, epoch %0d, PD_VALID and no MS_VALID",
+                v,
+                model.epoch
+                ));
+  step_probe.delete();
+  probe_push(rel + 2, 0, A_COUNTER + 4 * CNT_SERVO_STEP);
+  step_run(-1, 0, got, t);
+  expect_probe(rel + 2, 1, "SERVO_STEP in t + 2");
+  step_probe.delete();
+
+  // SERVO_STEP cleared in t, t + 1 and t + 2
+  for (int d = 0; d <= 2; d++) begin
+    probe_push(rel + d, 1, A_COUNTER + 4 * CNT_SERVO_STEP, 32'hFFFF_FFFF);
+    step_run(-1, 0, got, t);
+    step_probe.delete();
+    if (d == 2) model.counters[CNT_SERVO_STEP] = 0;
+    expect_cnt(CNT_SERVO_STEP, d < 2 ? 1 : 0, $sformatf("cleared in t + %0d", d));
+  end
+
+  // IRQ_STATUS.STEP cleared in the step cycle t + 1 and in t + 2
+  for (int d = 1; d <= 2; d++) begin
+    probe_push(2, 1, A_IRQ_STATUS, 32'hF);
+    probe_push(rel + d, 1, A_IRQ_STATUS, IRQ_STEP);
+    probe_push(rel + d + 2, 0, A_IRQ_STATUS);
+    step_run(-1, 0, got, t);
+    v = probe_read(rel + d + 2);
+    if (v[2] !== (d == 1))
+      bench_error($sformatf("IRQ_STATUS.STEP %0b after a clear in t + %0d", v[2], d));
+    step_probe.delete();
+  end
+
+  // SNAPSHOT taken in t and in t + 1
+  for (int d = 0; d <= 1; d++) begin
+    probe_push(rel + d - 1, 1, A_CMD, CMD_SNAPSHOT);
+    step_run(-1, 0, got, t);
+    step_probe.delete();
+    check_snapshot(img_at[(t+rel+d)%IMG_RING], epoch_at[(t+rel+d)%IMG_RING], $sformatf(
+                   "SNAPSHOT taken in t + %0d", d));
+    if (d == 1 && epoch_at[(t+rel+d)%IMG_RING] == epoch_at[(t+rel)%IMG_RING])
+      bench_error("the image shows no step between t and t + 1");
+  end
+
+  // STEP_DROPPED with an ADJUST taken in t: read in t + 1, t + 3, t + 2
+  probe_push(rel + 1, 0, A_COUNTER + 4 * CNT_STEP_DROPPED);
+  probe_push(rel + 3, 0, A_COUNTER + 4 * CNT_STEP_DROPPED);
+  step_run(rel, 1, got, t);
+  if (got >= 0) bench_error("servo step taken despite the ADJUST");
+  expect_probe(rel + 1, 0, "STEP_DROPPED in t + 1");
+  expect_probe(rel + 3, 1, "STEP_DROPPED in t + 3");
+  step_probe.delete();
+  probe_push(rel + 2, 0, A_COUNTER + 4 * CNT_STEP_DROPPED);
+  step_run(rel, 1, got, t);
+  expect_probe(rel + 2, 1, "STEP_DROPPED in t + 2");
+  step_probe.delete();
+
+  // STEP_DROPPED cleared in t + 1 and t + 2
+  for (int d = 1; d <= 2; d++) begin
+    probe_push(rel + d, 1, A_COUNTER + 4 * CNT_STEP_DROPPED, 32'h0);
+    step_run(rel, 1, got, t);
+    step_probe.delete();
+    if (d == 2) model.counters[CNT_STEP_DROPPED] = 0;
+    expect_cnt(CNT_STEP_DROPPED, d < 2 ? 1 : 0, $sformatf("cleared in t + %0d", d));
+    expect_cnt(CNT_SERVO_STEP, 0);
+  end
+  wait_exchange_done();
+endtask
+
+// RESET IN EACH PHASE OF AN EXCHANGE
+// Reset of the core alone while the PTP side is mid-exchange, with the tap
+// idle. Every sample, timer and exchange is cleared: what arrives after the
+// reset is unmatched or stale, STATUS reads 0, the Delay_Req sequence starts
+// at 0 and the exchange works again after programming.
+task reset_mid(string phase);
+  @(negedge vif.clk);
+  $display("INFO %s reset in cycle %0d: %s", test_name, vif.cyc, phase);
+  vif.rst_ni = 0;
+  img_valid = 0;
+  repeat (4) @(negedge vif.clk);
+  check_reset_outputs({"in reset, ", phase});
+  vif.rst_ni = 1;
+  cfg_reset();
+  model.reset();
+  model.cfg = cfg;
+  step_regs = '{default: '0};
+  eg_expect.delete();
+  m_in_frame = 0;
+  m_prev_stall = 0;
+  tready_hold = 0;
+  wait_cycles(4);
+  // reports whose latch fell in the reset are lost with it
+  for (int i = 0; i < tx_pending.size(); i++)
+    if (tx_pending[i].ref_cycle >= 0 && tx_pending[i].ref_cycle < vif.cyc &&
+        tx_pending[i].report_cycle < vif.cyc) begin
+      tx_pending.delete(i);
+      i--;
+    end
+endtask
+
+task expect_all_counters(string when);
+  for (int c = 0; c < TS_COUNTERS; c++)
+    expect_reg(A_COUNTER + 4 * c, 32'(model.counters[c]), $sformatf(
+               "%s %s", mfh_ts_cnt_e'(c), when));
+endtask
+
+task reprogram(logic [31:0] ctrl);
+  program_core(4096);
+  set_phc_near_master(ns_ticks(700));
+  wr(A_CTRL, ctrl);
+endtask
+
+task t_reset_phases();
+  tx_item it;
+  int c0;
+  logic [31:0] ctrl;
+  ctrl = CTRL_SERVO_EN | CTRL_STEP_EN | CTRL_DREQ_EN;
+  err_start(1, ctrl);
+  start_monitors();
+
+  // a Follow_Up awaited
+  send_rx(my_sync(16'd1, 1).build());
+  expect_status_bit(6, 1, "AWAIT_FOLLOW_UP");
+  reset_mid("Follow_Up awaited");
+  expect_reg(A_STATUS, 0, "STATUS after reset with a Follow_Up awaited");
+  program_core(4096);
+  send_rx(my_follow_up(16'd1).build());
+  expect_all_counters("after the Follow_Up of a Sync before reset");
+  if (model.counters[CNT_FOLLOW_UP_UNMATCHED] != 1) bench_error("the model took the Follow_Up");
+
+  // a Delay_Req held on the MAC port
+  reprogram(ctrl);
+  send_rx(my_sync(16'd2).build());
+  c0 = vif.cyc;
+  tready_hold = 1;
+  while (!(vif.m_axis_tvalid_o === 1'b1 && vif.m_axis_tuser_o.ts_req === 1'b1) &&
+         vif.cyc < c0 + 8000)
+    @(negedge vif.clk);
+  if (vif.m_axis_tvalid_o !== 1'b1) bench_error("no Delay_Req offered to the stalled MAC");
+  wait_cycles(30);
+  reset_mid("Delay_Req held by the MAC");
+  c0 = dreq_senstamps_before;
+  wait_cycles(4200);
+  if (dreq_senstamps_before != c0) bench_error("a Delay_Req left after reset with no Sync");
+  expect_reg(A_STATUS, 0, "STATUS after reset with a Delay_Req held");
+  expect_all_counters("after reset with a Delay_Req held");
+
+  // a Delay_Req outstanding with no t3: its report and Delay_Resp come after
+  reprogram(ctrl);
+  send_rx(my_sync(16'd3).build());
+  report_delay_next = 400;
+  wait_dreq(it);
+  if (it != null && it.seq != 0) bench_error($sformatf("first Delay_Req after reset has sequenceId %0d", it.seq));
+  wait_cycles(TX_TO_REF + TX_REPORT + 20);
+  expect_status_bit(7, 1, "DREQ_OUTSTANDING");
+  reset_mid("Delay_Req outstanding without t3");
+  program_core(4096);
+  wait_exchange_done();
+  expect_reg(A_STATUS, 0, "STATUS after reset with a Delay_Req outstanding");
+  expect_all_counters("after the report and Delay_Resp of a Delay_Req before reset");
+  if (model.counters[CNT_TX_REPORT_STALE] != 1 || model.counters[CNT_DELAY_RESP_UNMATCHED] != 1)
+    bench_error("the model did not see the stale report and the unmatched Delay_Resp");
+
+  // a Delay_Req outstanding with its t3: its Delay_Resp comes after
+  reprogram(ctrl);
+  send_rx(my_sync(16'd4).build());
+  wait_dreq(it);
+  while (!model.dreq_has_t3) @(negedge vif.clk);
+  wait_cycles(20);
+  reset_mid("Delay_Req outstanding with its t3");
+  program_core(4096);
+  wait_exchange_done();
+  expect_all_counters("after the Delay_Resp of a Delay_Req before reset");
+  if (model.counters[CNT_DELAY_RESP_UNMATCHED] != 1)
+    bench_error("the model did not see the unmatched Delay_Resp");
+
+  // a stepping sample in the pipeline: reset 1 to 40 cycles after its last beat
+  for (int d = 1; d <= 41; d += 8) begin
+    reprogram(ctrl);
+    send_rx(my_sync(16'd5).build());
+    wait_dreq(it);
+    wait_exchange_done();
+    if (!model.pd_valid) bench_error("no path delay before the stepping Sync");
+    master.start = master.start + ns_ticks(3000);
+    c0 = vif.cyc + 10;
+    begin
+      rx_item ri;
+      ri = new();
+      ri.f = my_sync(16'd6).build();
+      ri.rx_ts = rx_ts_now(1);
+      ri.deliver = c0;
+      rx_ready.push_back(ri);
+    end
+    wait_cycle(c0 + d - 1);
+    reset_mid($sformatf("stepping Sync %0d cycles before", d));
+    master.start = master.start - ns_ticks(3000);
+    wait_cycles(400);
+    if (steps_seen != 0) bench_error($sformatf("a step after reset, %0d cycles after the Sync", d));
+    expect_reg(A_STATUS, 0, $sformatf("STATUS after reset %0d cycles after a stepping Sync", d));
+    expect_reg(A_IRQ_STATUS, IRQ_STEP, "IRQ_STATUS after reset");
+    expect_all_counters($sformatf("after reset %0d cycles after a stepping Sync", d));
+  end
+
+  // the exchange works again
+  reprogram(ctrl);
+  start_master();
+  run_syncs(12, 1);
+  if (model.counters[CNT_DELAY_RESP_RX] == 0) bench_error("no sm after the resets");
+  master.sending = 0;
+  wait_exchange_done();
+endtask
+
+// CONFIGURATION CHANGES UNDER A LOCKED SERVO
+// Each change is written in a quiet stretch, so every sample before it sees
+// the old value and every one after it the new, and each sample is read back.
+task quiet_wr(int unsigned addr, logic [31:0] data);
+  wait_quiet(200);
+  wr(addr, data);
+endtask
+
+task relock(int syncs, string after);
+  run_syncs(master.syncs_sent + syncs);
+  if (model.state != SERVO_LOCKED) bench_error($sformatf("not LOCKED again after %s", after));
+endtask
+
+task t_gain_change_locked();
+  loop_opts_t o;
+  longint r;
+  longint unsigned clamps;
+  o = loop_defaults();
+  o.ppb = 30_000;
+  o.offset_ns = 1500;
+  o.vlan = 1;
+  tready_pct = 70;
+  loop_start(o);
+  run_syncs(50);
+  if (model.state != SERVO_LOCKED) bench_error("not LOCKED before the changes");
+
+  // the same gains in another form, then half the gains
+  quiet_wr(A_KP, REC_KP >> 1);
+  wr(A_KP_SHIFT, REC_SHIFT - 1);
+  wr(A_KI, REC_KI >> 2);
+  wr(A_KI_SHIFT, REC_SHIFT - 2);
+  run_syncs(master.syncs_sent + 6);
+  quiet_wr(A_KP, REC_KP >> 2);
+  wr(A_KI, REC_KI >> 3);
+  relock(16, "halved gains");
+
+  // RATE_LIMIT below the rate: rate_o holds until the next PI update
+  wait_quiet(200);
+  r = longint'($signed(vif.rate_o));
+  clamps = model.counters[CNT_RATE_CLAMP];
+  wr(A_RATE_LIMIT, 32'(abs_l(r) - 2000));
+  wait_cycles(100);
+  if ($signed(vif.rate_o) != r)
+    bench_error($sformatf("rate_o %0d after RATE_LIMIT was lowered, %0d before", $signed(vif.rate_o),
+                          r));
+  run_syncs(master.syncs_sent + 4);
+  if (model.counters[CNT_RATE_CLAMP] == clamps) bench_error("a lowered RATE_LIMIT clamped nothing");
+  if (abs_l(longint'($signed(vif.rate_o))) > abs_l(r) - 2000)
+    bench_error($sformatf("rate_o %0d past RATE_LIMIT %0d", $signed(vif.rate_o), abs_l(r) - 2000));
+  quiet_wr(A_RATE_LIMIT, 32'(RATE_LIMIT_MAX));
+  wr(A_KP, REC_KP);
+  wr(A_KP_SHIFT, REC_SHIFT);
+  wr(A_KI, REC_KI);
+  wr(A_KI_SHIFT, REC_SHIFT);
+  relock(20, "the rate clamp");
+
+  // the nominal increment 10 ppm fast, so the servo takes the rate back
+  quiet_wr(A_INC_FRAC, 32'h2000_0000 + 32'd134_218);
+  relock(40, "an INC_NOMINAL change");
+
+  // filter shift and thresholds
+  quiet_wr(A_PD_FILTER_SHIFT, 0);
+  run_syncs(master.syncs_sent + 4);
+  quiet_wr(A_PD_FILTER_SHIFT, 8);
+  quiet_wr(A_UNLOCK_THRESH, 1);
+  run_syncs(master.syncs_sent + 3);
+  if (model.state == SERVO_LOCKED) bench_error("still LOCKED with UNLOCK_THRESH 1");
+  quiet_wr(A_LOCK_THRESH, 0);
+  run_syncs(master.syncs_sent + 12);
+  if (model.state == SERVO_LOCKED) bench_error("LOCKED with LOCK_THRESH 0");
+  quiet_wr(A_UNLOCK_THRESH, 262_144);
+  wr(A_LOCK_THRESH, 65_536);
+  wr(A_LOCK_COUNT, 0);
+  relock(6, "LOCK_COUNT 0");
+  quiet_wr(A_LOCK_COUNT, 8);
+
+  // an asymmetry change of 100 ns is worked off by the PI, one of 600 ns
+  // with STEP_THRESH at 300 ns is stepped
+  quiet_wr(A_ASYMMETRY, 32'(100 * 65536));
+  relock(30, "an ASYMMETRY change");
+  // with STEP_THRESH at 300 ns, so that the PI does not meet its clamp
+  quiet_wr(A_STEP_THRESH, 32'(300 * 65536));
+  wr(A_ASYMMETRY, 32'(-500 * 65536));
+  relock(30, "a step for an ASYMMETRY change");
+  if (model.stat_steps < 2) bench_error("no servo step after the asymmetry change");
+  quiet_wr(A_ASYMMETRY, 0);
+  relock(30, "a step for ASYMMETRY back to 0");
+  if (model.stat_steps < 3) bench_error("no servo step after the asymmetry went back");
+  quiet_wr(A_STEP_THRESH, 65_536_000);
+endtask
+
+// DELAY_REQ TIMER
+// On an idle port with the MAC always ready, Delay_Reqs leave exactly
+// DREQ_INTERVAL apart, the first a fixed latency after the Sync that starts
+// the timer, which later Syncs do not move. DREQ_EN cleared stops the timer,
+// and set again it waits for the next Sync. DREQ_INTERVAL 0 sends none.
+function int dreq_cycle_after(int from);
+  foreach (mac_log[i]) if (mac_log[i].dreq && mac_log[i].cycle >= from) return mac_log[i].cycle;
+  return -1;
+endfunction
+
+task sync_at(int c, logic [15:0] seq);
+  rx_item ri;
+  ri = new();
+  ri.f = my_sync(seq).build();
+  ri.rx_ts = rx_ts_now(1);
+  ri.deliver = c;
+  rx_ready.push_back(ri);
+  wait_cycle(c + 1);
+endtask
+
+task t_dreq_timer();
+  int s;
+  int lat;
+  int d;
+  int prev;
+  int n;
+  err_start(0, 0, 4096);
+  start_monitors();
+  lose_next_link = 0;
+
+  // first Delay_Req after the Sync, then exactly every interval
+  wr(A_CTRL, CTRL_DREQ_EN);
+  s = vif.cyc + 20;
+  sync_at(s, 16'd1);
+  prev = -1;
+  for (int k = 0; k < 5; k++) begin
+    tx_item it;
+    if (k == 2) sync_at(vif.cyc + 100, 16'd2);
+    wait_dreq(it);
+    d = mac_log[$].cycle;
+    if (k == 0) lat = d - s - 4096;
+    else if (d - prev != 4096)
+      bench_error($sformatf("Delay_Req %0d left %0d cycles after the one before", k, d - prev));
+    prev = d;
+  end
+  $display("INFO %s first Delay_Req %0d cycles after the Sync's beat plus DREQ_INTERVAL", test_name,
+           lat);
+
+  // DREQ_EN cleared: none; set again: none until the next Sync
+  wr(A_CTRL, 0);
+  n = dreq_senstamps_before;
+  wait_cycles(3 * 4096);
+  wr(A_CTRL, CTRL_DREQ_EN);
+  wait_cycles(2 * 4096);
+  if (dreq_senstamps_before != n) bench_error("a Delay_Req with DREQ_EN cleared or before a Sync");
+  s = vif.cyc + 20;
+  sync_at(s, 16'd3);
+  wait_cycle(s + 4096 + lat + 20);
+  d = dreq_cycle_after(s);
+  if (d != s + 4096 + lat)
+    bench_error($sformatf("Delay_Req in cycle %0d after DREQ_EN set again, expected %0d", d,
+                          s + 4096 + lat));
+
+  // another interval, then 0
+  wr(A_CTRL, 0);
+  wr(A_DREQ_INTERVAL, 1500);
+  wait_exchange_done();
+  wr(A_CTRL, CTRL_DREQ_EN);
+  s = vif.cyc + 20;
+  sync_at(s, 16'd4);
+  wait_cycle(s + 2 * 1500 + lat + 20);
+  d = dreq_cycle_after(s);
+  if (d != s + 1500 + lat)
+    bench_error($sformatf("Delay_Req in cycle %0d with DREQ_INTERVAL 1500, expected %0d", d,
+                          s + 1500 + lat));
+  if (dreq_cycle_after(d + 1) != d + 1500)
+    bench_error("second Delay_Req not 1500 cycles after the first");
+  wr(A_CTRL, 0);
+  wr(A_DREQ_INTERVAL, 0);
+  wait_exchange_done();
+  wr(A_CTRL, CTRL_DREQ_EN);
+  n = dreq_senstamps_before;
+  sync_at(vif.cyc + 20, 16'd5);
+  wait_cycles(10000);
+  if (dreq_senstamps_before != n) bench_error("a Delay_Req with DREQ_INTERVAL 0");
+
+  // the MAC stalls across the next due: the offered Delay_Req stays until
+  // taken, the next one replaces it as the outstanding exchange, and every
+  // beat taken is counted
+  wr(A_CTRL, 0);
+  wr(A_DREQ_INTERVAL, 1500);
+  wait_exchange_done();
+  wr(A_CTRL, CTRL_DREQ_EN);
+  s = vif.cyc + 20;
+  sync_at(s, 16'd6);
+  wait_cycle(s + 1500 + lat - 50);
+  tready_hold = 1;
+  wait_cycle(s + 2 * 1500 + lat + 100);
+  n = dreq_senstamps_before;
+  tready_hold = 0;
+  wait_cycles(50);
+  wr(A_CTRL, 0);
+  wait_exchange_done();
+  $display("INFO %s %0d Delay_Reqs left when the MAC took its stall back", test_name,
+           dreq_senstamps_before - n);
+  if (dreq_senstamps_before - n < 1) bench_error("no Delay_Req after the stall");
+  expect_cnt(CNT_DELAY_REQ_TX, model.counters[CNT_DELAY_REQ_TX]);
+  expect_cnt(CNT_DELAY_RESP_TIMEOUT, model.counters[CNT_DELAY_RESP_TIMEOUT]);
+endtask
+
+
+// SAMPLE LIMITS
+// Hand-made Syncs and Delay_Resps whose corrections put a sample exactly on
+// the limits of the near range, seconds differences of one and two, the
+// path delay sum of two extreme samples and a saturated offset, in software
+// mode. Each sample is read back against the model, and the test checks the
+// far flag and the value (0 when far) on its own.
+localparam longint NEAR_MAX = (64'sd1 <<< 47) - 1;
+localparam longint NEAR_MIN = -(64'sd1 <<< 47);
+
+// A Sync whose t2 is exact: the latched stamp of now with phase 0
+task crafted_sync(logic [15:0] seq, int sec_delta, logic [29:0] t1_ns, bit use_ns, longint target,
+                  bit use_target);
+  mfh_ts_rx_ts_t ts;
+  mfh_ts_stamp_t t2;
+  ptp_msg m;
+  wide_t full;
+  logic [47:0] t1_sec;
+  logic [29:0] ns;
+  bit far;
+  longint corr;
+  logic [31:0] flags, lo, hi;
+  ts.valid = 1'b1;
+  ts.phase = 8'd0;
+  ts.stamp = vif.time_bus_o.stamp;
+  t2 = local_stamp(ts.stamp, 8'd0, -longint'(cfg.rx_latency), cfg.inc_nominal);
+  t1_sec = t2.sec - 48'(signed'(sec_delta));
+  ns = use_ns ? t1_ns : t2.ns;
+  full = wide_t'(sec_delta) * wide_t'(SFRAC_SEC) + (wide_t'(t2.ns) - wide_t'(ns)) * 65536 +
+      wide_t'(t2.frac);
+  corr = use_target ? longint'(full - wide_t'(target)) : 0;
+  full = full - wide_t'(corr);
+  far = !(sec_delta >= -1 && sec_delta <= 1) || full < wide_t'(NEAR_MIN) || full > wide_t'(NEAR_MAX);
+  m = sync_msg(master.port, master.domain, seq, 0, t1_sec, {2'b0, ns}, corr);
+  begin
+    rx_item it;
+    it = new();
+    it.f = m.build();
+    it.rx_ts = ts;
+    it.deliver = vif.cyc + 1;
+    rx_ready.push_back(it);
+  end
+  wait_rx_idle();
+  readback();
+  rd(A_SAMPLE_FLAGS, flags);
+  rd(A_MS, lo);
+  rd(A_MS + 4, hi);
+  if (flags[0] !== far || {hi[15:0], lo} !== (far ? 48'h0 : 48'(full)) ||
+      hi[31:16] !== {16{far ? 1'b0 : full[47]}})
+    bench_error($sformatf(
+                "ms of seconds difference %0d, value %0d: MS_FAR %0b, MS 0x%04x%08x, expected far %0b",
+                sec_delta,
+                longint'(full),
+                flags[0],
+                hi[15:0],
+                lo,
+                far
+                ));
+endtask
+
+// The latest ms goes into the pair of the next Delay_Req, whose Delay_Resp
+// carries the correction for an sm of the target value
+task crafted_exchange(longint pair_target, longint sm_target, bit sm_far);
+  tx_item it;
+  ptp_msg m;
+  mfh_ts_stamp_t t3;
+  longint corr;
+  logic [31:0] flags, lo, hi;
+  int seq;
+  seq = 16'($urandom());
+  crafted_sync(16'(seq), 0, 0, 0, pair_target, 1);
+  lose_next_link = 1;
+  wait_dreq(it);
+  while (!model.dreq_has_t3) @(negedge vif.clk);
+  wait_cycles(20);
+  t3 = model.dreq_t3;
+  // t4 of the same second and nanosecond as t3
+  corr = -longint'(t3.frac) - sm_target;
+  m = delay_resp_msg(master.port, master.domain, it.seq, t3.sec, {2'b0, t3.ns}, corr,
+                     cfg.own_port);
+  send_rx(m.build());
+  readback();
+  rd(A_SAMPLE_FLAGS, flags);
+  rd(A_SM, lo);
+  rd(A_SM + 4, hi);
+  if (flags[1] !== sm_far || {hi[15:0], lo} !== (sm_far ? 48'h0 : 48'(sm_target)))
+    bench_error($sformatf(
+                "sm %0d with pair %0d: SM_FAR %0b, SM 0x%04x%08x", sm_target, pair_target,
+                flags[1], hi[15:0], lo));
+  if (!sm_far) begin
+    longint want;
+    want = (pair_target + sm_target) >>> 1;
+    rd(A_PD, lo);
+    rd(A_PD + 4, hi);
+    if ({hi[15:0], lo} !== 48'(want))
+      bench_error($sformatf("path delay 0x%04x%08x from pair %0d and sm %0d, expected %0d",
+                            hi[15:0], lo, pair_target, sm_target, want));
+  end
+endtask
+
+task expect_offset(longint want, string what);
+  logic [31:0] flags, lo, hi;
+  rd(A_SAMPLE_FLAGS, flags);
+  rd(A_OFFSET, lo);
+  rd(A_OFFSET + 4, hi);
+  if (flags[2] !== 1'b1 || {hi[15:0], lo} !== 48'(want))
+    bench_error($sformatf("%s: OFFSET_VALID %0b, OFFSET 0x%04x%08x, expected %0d", what, flags[2],
+                          hi[15:0], lo, want));
+endtask
+
+task t_sample_limits();
+  tx_item it;
+  err_start(0, CTRL_DREQ_EN);
+  start_monitors();
+
+  // a path delay from one ordinary exchange
+  send_rx(my_sync(16'd1).build());
+  wait_dreq(it);
+  wait_exchange_done();
+  if (!model.pd_valid) bench_error("no path delay from the first exchange");
+  wr(A_CTRL, 0);
+
+  // the near range of an ms
+  crafted_sync(16'd10, 0, 0, 0, NEAR_MAX, 1);
+  crafted_sync(16'd11, 0, 0, 0, NEAR_MAX + 1, 1);
+  crafted_sync(16'd12, 0, 0, 0, NEAR_MIN, 1);
+  crafted_sync(16'd13, 0, 0, 0, NEAR_MIN - 1, 1);
+
+  // seconds differences
+  crafted_sync(16'd20, 1, 30'd0, 1, 0, 0);
+  crafted_sync(16'd21, 1, 30'd999_999_999, 1, 0, 0);
+  crafted_sync(16'd22, -1, 30'd0, 1, 0, 0);
+  crafted_sync(16'd23, -1, 30'd999_999_999, 1, 0, 0);
+  crafted_sync(16'd24, 2, 30'd999_999_999, 1, 0, 0);
+  crafted_sync(16'd25, -2, 30'd0, 1, 0, 0);
+
+  // path delay from two extreme samples, and saturated offsets
+  wr(A_CTRL, CTRL_DREQ_EN);
+  crafted_exchange(NEAR_MAX, NEAR_MAX, 0);
+  crafted_sync(16'd30, 0, 0, 0, NEAR_MIN, 1);
+  expect_offset(NEAR_MIN, "ms at the lower limit under the largest path delay");
+  crafted_exchange(NEAR_MIN, NEAR_MIN, 0);
+  crafted_sync(16'd31, 0, 0, 0, NEAR_MAX, 1);
+  expect_offset(NEAR_MAX, "ms at the upper limit under the smallest path delay");
+  crafted_exchange(NEAR_MAX, NEAR_MIN, 0);
+  crafted_exchange(NEAR_MAX, NEAR_MAX + 1, 1);
+  crafted_exchange(NEAR_MIN, NEAR_MIN - 1, 1);
+  wr(A_CTRL, 0);
+  wait_exchange_done();
+endtask
+
+// PHC STEPS AT THEIR LIMITS
+// SET and ADJUST with the largest fields, at the largest nominal increment
+// and the negative rate clamp, across second and seconds-counter wraps. The
+// bench's image checks the time bus in every cycle, and time_ns_o and pps_o
+// follow it. Each ADJUST is taken in the cycle the PHC shows the time given.
+localparam wide_t TICKS_WRAP = TICKS_SEC <<< SEC_W;
+
+function mfh_ts_step_t value_of_ticks(wide_t v, bit set);
+  mfh_ts_step_t r;
+  wide_t rest;
+  v = floor_mod(v, TICKS_WRAP);
+  r.set = set;
+  r.sec = SEC_W'(v / TICKS_SEC);
+  rest = v % TICKS_SEC;
+  r.ns = NS_W'(rest >>> 32);
+  r.frac = FRAC_W'(rest);
+  return r;
+endfunction
+
+function wide_t ticks_of(longint unsigned sec, longint ns, logic [31:0] frac);
+  return wide_t'(sec) * TICKS_SEC + wide_t'(ns) * TICKS_NS + wide_t'(frac);
+endfunction
+
+task adjust_case(wide_t at_adjust, wide_t adjust, string what);
+  localparam int AFTER = 24;
+  wide_t inc;
+  int s;
+  inc = wide_t'(cfg.inc_nominal) + wide_t'(longint'($signed(vif.rate_o)));
+  write_step_regs(value_of_ticks(at_adjust - (AFTER - 1) * inc, 1));
+  wr(A_CMD, CMD_SET);
+  s = sw_step_cycle;
+  write_step_regs(step_of_units(adjust));
+  wr_cmd_at(s + AFTER, CMD_ADJUST | CMD_SNAPSHOT);
+  wait_cycles(4);
+  if (time_ticks(img_at[(s+AFTER)%IMG_RING]) != floor_mod(at_adjust, TICKS_WRAP))
+    bench_error($sformatf("%s: the PHC was not at the planned time when the ADJUST was taken",
+                          what));
+  check_snapshot(img_at[(s+AFTER)%IMG_RING], epoch_at[(s+AFTER)%IMG_RING], what);
+  wait_cycles(60);
+  $display("INFO %s %s: PHC at %0d.%09d after the ADJUST", test_name, what, img.sec, img.ns);
+endtask
+
+task t_adjust_limits();
+  wide_t big;
+  err_start(0, 0);
+  start_monitors();
+  fork
+    img_recorder();
+  join_none
+  pps_on = 1;
+  wr(A_PPS_WIDTH, 3);
+  wr(A_RATE, -32'sd13_421_773);
+
+  // largest nominal increment
+  wr(A_INC_NS, 32'd255);
+  wr(A_INC_FRAC, 32'hFFFF_FFFF);
+
+  // two carries into the seconds in one step
+  adjust_case(ticks_of(5, 999_999_999, 32'hFFFF_FFFF), ticks_of(0, 999_999_999, 32'hFFFF_FFFF),
+              "ns and fraction all at their largest");
+  adjust_case(ticks_of(5, 999_999_000, 32'h8000_0000), -wide_t'(1), "one fraction unit back");
+
+  // seconds modulo 2^48
+  big = wide_t'(1) <<< 47;
+  adjust_case(ticks_of(0, 100, 0), -TICKS_SEC, "one second back from 0");
+  adjust_case(ticks_of(64'hFFFF_FFFF_FFFF, 999_990_000, 32'h1234_5678), (big - 1) * TICKS_SEC,
+              "largest positive seconds");
+  adjust_case(ticks_of(3, 5, 0), -big * TICKS_SEC + ticks_of(0, 999_999_999, 0),
+              "largest negative seconds");
+
+  // counting over the seconds wrap, with a pulse
+  wr(A_INC_NS, 32'd3);
+  wr(A_INC_FRAC, 32'h2000_0000);
+  adjust_case(ticks_of(64'hFFFF_FFFF_FFFF, 999_999_000, 0), 0, "zero ADJUST before the seconds wrap");
+  wait_cycles(400);
+  if (img.sec != 0) bench_error("the PHC did not count over the seconds wrap");
+  if (pps_pulses < 1) bench_error("no PPS pulse at the seconds wrap");
+  wr(A_RATE, 0);
+endtask
+
+// DISPATCH
+task run_probe_test(string name);
+  if (name.substr(0, 12) == "ts_random_mix") begin
+    max_cycles = 1_000_000;
+    t_random_mix();
+    return;
+  end
+  case (name)
+    "ts_step_count_cycle": begin
+      max_cycles = 600_000;
+      t_step_count_cycle();
+    end
+    "ts_reset_phases": begin
+      max_cycles = 600_000;
+      t_reset_phases();
+    end
+    "ts_gain_change_locked": begin
+      max_cycles = 1_500_000;
+      t_gain_change_locked();
+    end
+    "ts_dreq_timer": begin
+      max_cycles = 200_000;
+      t_dreq_timer();
+    end
+    "ts_sample_limits": begin
+      max_cycles = 200_000;
+      t_sample_limits();
+    end
+    "ts_adjust_limits": begin
+      max_cycles = 100_000;
+      t_adjust_limits();
+    end
+    default: bench_error($sformatf("no test named %s", name));
+  endcase
+endtask
