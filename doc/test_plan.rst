@@ -1159,6 +1159,20 @@ Checkers that run in every test:
 - where a test says so, the time error ``T(t)`` minus the master's time at
   the start of cycle ``t`` in every cycle from the 128th Sync on
 
+The random tests (``ts_random_mix_*``) also read counters and
+``IRQ_STATUS`` while traffic runs, at random cycles about 60 cycles apart,
+and clear counters and ``IRQ_STATUS`` bits at random. The model logs every
+counter and interrupt event with the cycles in which the core may count it.
+A read in access cycle ``r`` after a clear in access cycle ``w`` must lie
+between the events that must have counted in ``w`` to ``r - 1`` and those
+that may have. ``DELAY_REQ_TX`` (the cycle the MAC takes the Delay_Req),
+``SERVO_STEP`` and ``STEP_DROPPED`` (one cycle after the PHC takes or drops
+the step) and ``IRQ_STATUS.STEP`` (the step cycle) have exact windows. The
+specification does not give the count cycle of the other counters, so the
+bench allows the last beat plus 0 to 8 cycles for the tap's checks, plus 1
+to 12 for the exchange and the Sync timeout, plus 1 to 240 for the servo,
+and up to 400 cycles before the Delay_Req leaves for ``DELAY_RESP_TIMEOUT``.
+
 .. list-table:: Closed-loop and timestamp tests
    :header-rows: 1
 
@@ -1214,6 +1228,26 @@ Checkers that run in every test:
        loop for 80 Syncs and holds the offset under 1 ns. RATE refused while
        SERVO_EN is set, clamped to the limit in software mode, and the
        servo's step and LOCKED after it is enabled again
+   * - ts_random_mix_s31 to ts_random_mix_s34
+     - Closed loop on the test's seed: frequency within plus or minus
+       50 ppm, link 0.5 to 4 us, PHC 0.5 to 4 us either side, one-step or
+       two-step, residence time or none. Each Sync and Delay_Resp tagged or
+       not at random, ``CTRL.VLAN_EN`` changed at random after Delay_Reqs,
+       and about one error frame per 1,400 cycles, tagged or not: malformed
+       (version, length, nanoseconds), bad, foreign (domain, port,
+       requester), Sync without a timestamp, unmatched Delay_Resp and
+       Follow_Up, and another message type. MAC ready 50% with stalls of up
+       to 120 cycles, egress load 20%. Every checker on, the counter and
+       ``IRQ_STATUS`` monitor, LOCKED at the end and the time error under
+       1 ns from the 128th Sync
+   * - ts_gain_change_locked
+     - Locked at +30 ppm, tagged. Gains written in another form of the same
+       value and then halved, RATE_LIMIT lowered to half the rate (``rate_o``
+       unchanged until the next PI update, RATE_CLAMP after it),
+       INC_NOMINAL 10 ppm fast, PD_FILTER_SHIFT 0 and 8, UNLOCK_THRESH 1,
+       LOCK_THRESH 0, LOCK_COUNT 0, ASYMMETRY 100 ns, and ASYMMETRY -500 ns
+       and back with STEP_THRESH 300 ns, which the servo steps. Each change
+       in a quiet stretch, every sample read back, LOCKED again after each
 
 Every closed-loop test uses the recommended settings for N = 4,096 cycles
 (``KP`` 2,147,483,648 and ``KI`` 536,870,912 with shifts of 28,
@@ -1386,6 +1420,19 @@ between distances 0 and 1.
    * - ts_sample_freeze
      - The last-sample registers keep their copy through four samples until
        the next SAMPLE
+   * - ts_sample_limits
+     - Software mode, hand-made Syncs with a known ``t2`` and Delay_Resps for
+       a known ``t3``, whose corrections put an ms at 2^47 - 1, 2^47, -2^47
+       and -2^47 - 1, seconds differences of plus and minus one and two, and
+       sm samples at the same limits. Far samples read 0 with their flag.
+       Path delays from two samples at 2^47 - 1, at -2^47 and one of each,
+       and offsets saturated at both ends
+   * - ts_epoch_discard_pair
+     - Three one-step Syncs on consecutive cycles and a held two-step Sync,
+       an ADJUST while the samples wait in the servo, and the Follow_Up swept
+       over 153 distances across the cycles in which the servo drops them:
+       EPOCH_DISCARD is the count without the Follow_Up plus one at every
+       distance, also where the exchange and the servo count in one cycle
 
 .. list-table:: Steps, PPS and snapshots
    :header-rows: 1
@@ -1408,6 +1455,23 @@ between distances 0 and 1.
    * - ts_snapshot_atomic
      - The snapshot registers read across a rollover give ``T(w + 1)`` and its
        epoch at a nonzero rate, and hold until the next SNAPSHOT
+   * - ts_step_count_cycle
+     - Runs from reset with frames on fixed cycles, the servo's step taken in
+       cycle ``t``: SERVO_STEP reads 0 in ``t + 1`` and 1 in ``t + 2`` and
+       ``t + 3``, a clear in ``t`` or ``t + 1`` keeps it and one in ``t + 2``
+       clears it, STATUS in ``t + 5`` (ACQUIRE, new epoch, PD_VALID, no
+       MS_VALID), an ``IRQ_STATUS.STEP`` clear in ``t + 1`` keeps the bit and
+       one in ``t + 2`` clears it, SNAPSHOT taken in ``t`` holds the time
+       before the step and in ``t + 1`` the stepped time and epoch. With an
+       ADJUST taken in ``t``, STEP_DROPPED likewise in ``t + 1`` to ``t + 3``
+       and cleared in ``t + 1`` and ``t + 2``
+   * - ts_adjust_limits
+     - INC_NOMINAL 255.99 ns and the rate at -13,421,773. ADJUSTs taken on
+       chosen PHC times: nanoseconds and fraction all at their largest (two
+       carries into the seconds), one fraction unit back, one second back
+       from 0, the largest positive and negative seconds (seconds modulo
+       2^48), and counting over the seconds wrap with a PPS pulse. The time
+       bus every cycle and SNAPSHOT taken with each ADJUST
 
 .. list-table:: Transmit merge
    :header-rows: 1
@@ -1427,6 +1491,14 @@ between distances 0 and 1.
      - One-beat and then two-beat frames offered back to back: each Delay_Req
        goes ahead of the first beat offered with it and holds
        ``s_axis_tready_o`` low for exactly one cycle
+   * - ts_dreq_timer
+     - Idle port, MAC always ready: Delay_Reqs exactly DREQ_INTERVAL apart
+       from a fixed latency after the Sync that starts the timer, later
+       Syncs not moving it. None with DREQ_EN cleared and none after it is
+       set again until the next Sync, which restarts the timer with the same
+       latency. DREQ_INTERVAL 1,500, then 0 (none). The MAC stalled across a
+       due Delay_Req and the next: the offered beat held, both leave, one
+       DELAY_RESP_TIMEOUT
 
 .. list-table:: Registers, interrupts and reset
    :header-rows: 1
@@ -1455,6 +1527,14 @@ between distances 0 and 1.
        cycles, then 31 with ``time_step_o`` and 34. The rest of the egress
        frame leaves as a frame of its own and traffic goes on after
        programming
+   * - ts_reset_phases
+     - Reset of the core with a Follow_Up awaited, a Delay_Req offered to a
+       stalled MAC, a Delay_Req outstanding before and after its report, and
+       a Sync whose sample steps the PHC 1 to 41 cycles before the reset.
+       Outputs in reset, STATUS 0, no step after the reset, no Delay_Req
+       before a new Sync, the Follow_Up, report and Delay_Resp that come after
+       counted as unmatched or stale, every counter read, the first
+       Delay_Req after reset with sequenceId 0, and exchanges and lock again
 
 .. list-table:: Same-cycle sweeps
    :header-rows: 1
@@ -1481,6 +1561,11 @@ between distances 0 and 1.
        first: MS_VALID clear after the step, each sample finished or counted
        once in EPOCH_DISCARD, all three with the first beat, none once they
        have finished, and never more for a later ADJUST
+   * - ts_same_cycle_timeout_sample
+     - The servo in HOLDOVER, then a Sync with SYNC_TIMEOUT 1 to 64: the
+       timeout first (HOLDOVER kept, the sample to ACQUIRE with its PI rate)
+       or the sample first (ACQUIRE, then HOLDOVER with the rate at the
+       integral), no third outcome, one change along the sweep
 
 Integration with the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

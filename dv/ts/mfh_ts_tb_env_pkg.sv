@@ -1212,8 +1212,10 @@ package mfh_ts_tb_env_pkg;
     endfunction
 
     // Outputs the model settles: rate_o and lock_o
+    bit settled_hold;  // a test settles the model itself where the core may order two events either way
+
     function void settled_check(int c);
-      if (c - model.last_event_cycle < SETTLE || model.steps.size() > 0) return;
+      if (settled_hold || c - model.last_event_cycle < SETTLE || model.steps.size() > 0) return;
       if (vif.rate_o !== RATE_W'(model.rate))
         bench_error($sformatf("rate_o %0d, expected %0d", $signed(vif.rate_o), model.rate));
       if (vif.lock_o !== (model.state == SERVO_LOCKED))

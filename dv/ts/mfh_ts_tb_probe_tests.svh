@@ -248,8 +248,9 @@ function ts_frame error_frame(int kind, output bit ts_valid);
   return f;
 endfunction
 
-// Error frames, tagged and untagged Syncs, VLAN_EN changed after Delay_Reqs
-// and stretches with the MAC's tready low, until the monitor stops
+// Error frames, tagged and untagged Syncs, Delay_Req header registers
+// changed after Delay_Reqs and stretches with the MAC's tready low, until the
+// monitor stops
 task traffic_mixer(logic [31:0] ctrl_base);
   int next_error;
   int dreqs_seen;
@@ -277,9 +278,16 @@ task traffic_mixer(logic [31:0] ctrl_base);
       error_frames[kind]++;
       next_error = vif.cyc + $urandom_range(300, 2500);
     end
+    // Delay_Req header fields change between Delay_Reqs
     if (dreqs_seen != dreq_senstamps_before) begin
       dreqs_seen = dreq_senstamps_before;
-      if ($urandom_range(2) == 0) wr(A_CTRL, ctrl_base | ($urandom_range(1) ? CTRL_VLAN_EN : 0));
+      case ($urandom_range(5))
+        0: wr(A_CTRL, ctrl_base | ($urandom_range(1) ? CTRL_VLAN_EN : 0));
+        1: wr(A_VLAN_TCI, $urandom());
+        2: wr(A_DST_MAC_LO, $urandom());
+        3: wr(A_SRC_MAC_HI, $urandom());
+        default: ;
+      endcase
     end
     if (hold_until < 0 && $urandom_range(1999) == 0) hold_until = vif.cyc + $urandom_range(10, 120);
     tready_hold = (hold_until >= vif.cyc);
@@ -306,7 +314,9 @@ task t_random_mix();
   tready_pct = 50;
   eg_load_pct = 20;
   eg_gap_pct = 10;
+  rx_gap_pct = $urandom_range(5, 25);
   loop_start(o);
+  $display("INFO %s RX beats withheld inside frames: %0d%%", test_name, rx_gap_pct);
   sync_index_from = 128;
   monitor_reset();
   monitor_on = 1;
@@ -624,15 +634,15 @@ task t_gain_change_locked();
   wait_quiet(200);
   r = longint'($signed(vif.rate_o));
   clamps = model.counters[CNT_RATE_CLAMP];
-  wr(A_RATE_LIMIT, 32'(abs_l(r) - 2000));
+  wr(A_RATE_LIMIT, 32'(abs_l(r) / 2));
   wait_cycles(100);
   if ($signed(vif.rate_o) != r)
     bench_error($sformatf("rate_o %0d after RATE_LIMIT was lowered, %0d before", $signed(vif.rate_o),
                           r));
   run_syncs(master.syncs_sent + 4);
   if (model.counters[CNT_RATE_CLAMP] == clamps) bench_error("a lowered RATE_LIMIT clamped nothing");
-  if (abs_l(longint'($signed(vif.rate_o))) > abs_l(r) - 2000)
-    bench_error($sformatf("rate_o %0d past RATE_LIMIT %0d", $signed(vif.rate_o), abs_l(r) - 2000));
+  if (abs_l(longint'($signed(vif.rate_o))) > abs_l(r) / 2)
+    bench_error($sformatf("rate_o %0d past RATE_LIMIT %0d", $signed(vif.rate_o), abs_l(r) / 2));
   quiet_wr(A_RATE_LIMIT, 32'(RATE_LIMIT_MAX));
   wr(A_KP, REC_KP);
   wr(A_KP_SHIFT, REC_SHIFT);
@@ -1016,6 +1026,118 @@ task t_adjust_limits();
   wr(A_RATE, 0);
 endtask
 
+// TWO EPOCH_DISCARD EVENTS IN ONE CYCLE
+// Three one-step Syncs on consecutive cycles and a two-step Sync behind them,
+// an ADJUST while the three samples wait in the servo, and the Follow_Up of
+// the held Sync swept across the cycles in which the servo drops them. Every
+// run from reset is the same up to the Follow_Up, so EPOCH_DISCARD must read
+// the count of the run without it plus one at every distance, also where the
+// exchange and the servo count in one cycle.
+localparam int PAIR_ADJUST = 14;
+
+task epoch_pair_run(int fu_at, output logic [31:0] discards);
+  mfh_ts_rx_ts_t ts;
+  ts_frame f;
+  int at;
+  err_start(1, 0);
+  at = vif.cyc + 20;
+  ts = rx_ts_now(1);
+  f  = my_sync(16'd70).build();
+  for (int n = 0; n < 3; n++) inject_rx(f, at, ts);
+  inject_rx(my_sync(16'd71, 1).build(), at, ts);
+  if (fu_at >= 0) inject_rx(my_follow_up(16'd71).build(), at + fu_at, ts);
+  write_step_regs(step_of_units(wide_t'(50) <<< 32));
+  wr_cmd_at(at + PAIR_ADJUST, CMD_ADJUST);
+  wait_cycles(500);
+  rd(A_COUNTER + 4 * CNT_EPOCH_DISCARD, discards);
+  // the model forms every sample at the tap, before the step
+  model.counters[CNT_EPOCH_DISCARD] = discards;
+endtask
+
+task t_epoch_discard_pair();
+  logic [31:0] base;
+  logic [31:0] v;
+  int seen[$];
+  epoch_pair_run(-1, base);
+  $display("INFO %s without the Follow_Up: EPOCH_DISCARD %0d", test_name, base);
+  if (base == 0) bench_error("the servo dropped no waiting sample, so the sweep meets nothing");
+  for (int d = PAIR_ADJUST - 2; d <= PAIR_ADJUST + 150; d++) begin
+    epoch_pair_run(d, v);
+    seen.push_back(int'(v));
+    if (v != base + 1)
+      bench_error($sformatf("Follow_Up %0d cycles after the Syncs: EPOCH_DISCARD %0d, expected %0d",
+                            d, v, base + 1));
+  end
+  $display("INFO %s Follow_Up %0d to %0d cycles after the Syncs, EPOCH_DISCARD:%s", test_name,
+           PAIR_ADJUST - 2, PAIR_ADJUST + 150, list_str(seen));
+endtask
+
+// A SYNC TIMEOUT AND A SAMPLE FINISHING
+// The servo in HOLDOVER after a first timeout, then a Sync with SYNC_TIMEOUT
+// set to d. Its timeout first leaves HOLDOVER as it is and the sample then
+// goes to ACQUIRE with its PI rate. The sample first goes to ACQUIRE and the
+// timeout then to HOLDOVER with the rate at the integral. In the cycle the
+// sample finishes the timeout acts after it, and along the sweep the
+// outcome changes once. The model takes the sample at the tap, so where the
+// core took the timeout first the test moves the model to that outcome.
+task timeout_sample_run(int d, output int outcome);
+  tx_item it;
+  int c;
+  longint pi_rate;
+  int run;
+  logic [31:0] v;
+  err_start(0, CTRL_SERVO_EN | CTRL_STEP_EN | CTRL_DREQ_EN, 1000);
+  master.sending = 0;
+  wr(A_SYNC_TIMEOUT, 2500);
+  send_rx(my_sync(16'd1).build());
+  wait_dreq(it);
+  wait_exchange_done();
+  wr(A_CTRL, CTRL_SERVO_EN | CTRL_STEP_EN);
+  send_rx(my_sync(16'd2).build());
+  wait_cycles(2700);
+  if (model.state != SERVO_HOLDOVER) bench_error("no HOLDOVER before the third Sync");
+  wr(A_SYNC_TIMEOUT, d);
+  settled_hold = 1;
+  c = vif.cyc + 10;
+  // the model takes the sample at the edge that ends cycle c, and a timeout
+  // of d = 1 at the one that ends c + 1
+  sync_at(c, 16'd3);
+  pi_rate = model.rate;
+  run = model.lock_run;
+  wait_cycles(d + 300);
+  rd(A_STATUS, v);
+  outcome = 2;
+  if (v[1:0] == SERVO_ACQUIRE && $signed(vif.rate_o) == pi_rate) begin
+    outcome = 0;
+    model.state = SERVO_ACQUIRE;
+    model.rate = pi_rate;
+    model.lock_run = run;
+  end else if (v[1:0] == SERVO_HOLDOVER && $signed(vif.rate_o) == model.integral) outcome = 1;
+  else
+    bench_error($sformatf(
+                "timeout %0d cycles after the Sync: state %0d, rate_o %0d, PI rate %0d, integral %0d",
+                d,
+                v[1:0],
+                $signed(vif.rate_o),
+                pi_rate,
+                model.integral
+                ));
+  settled_hold = 0;
+endtask
+
+task t_same_cycle_timeout_sample();
+  int outcome[$];
+  for (int d = 1; d <= 64; d++) begin
+    int o;
+    timeout_sample_run(d, o);
+    outcome.push_back(o);
+  end
+  $display("INFO %s SYNC_TIMEOUT 1 to 64 after the Sync, outcomes (0 timeout first, 1 sample first):%s",
+           test_name, list_str(outcome));
+  check_one_change("Sync timeout and the finish of a sample", outcome, 0);
+  if (outcome[$] != 1) bench_error("the sample never finished before its timeout");
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
@@ -1043,6 +1165,14 @@ task run_probe_test(string name);
     "ts_sample_limits": begin
       max_cycles = 200_000;
       t_sample_limits();
+    end
+    "ts_epoch_discard_pair": begin
+      max_cycles = 400_000;
+      t_epoch_discard_pair();
+    end
+    "ts_same_cycle_timeout_sample": begin
+      max_cycles = 800_000;
+      t_same_cycle_timeout_sample();
     end
     "ts_adjust_limits": begin
       max_cycles = 100_000;
