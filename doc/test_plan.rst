@@ -1232,8 +1232,10 @@ and up to 400 cycles before the Delay_Req leaves for ``DELAY_RESP_TIMEOUT``.
      - Closed loop on the test's seed: frequency within plus or minus
        50 ppm, link 0.5 to 4 us, PHC 0.5 to 4 us either side, one-step or
        two-step, residence time or none. Each Sync and Delay_Resp tagged or
-       not at random, ``CTRL.VLAN_EN`` changed at random after Delay_Reqs,
-       and about one error frame per 1,400 cycles, tagged or not: malformed
+       not at random, ``rx_tvalid_i`` low in 5 to 25% of the cycles inside
+       RX frames, ``CTRL.VLAN_EN``, VLAN_TCI and the MAC addresses changed at
+       random after Delay_Reqs, and about one error frame per 1,400 cycles,
+       tagged or not: malformed
        (version, length, nanoseconds), bad, foreign (domain, port,
        requester), Sync without a timestamp, unmatched Delay_Resp and
        Follow_Up, and another message type. MAC ready 50% with stalls of up
@@ -1427,6 +1429,12 @@ between distances 0 and 1.
        sm samples at the same limits. Far samples read 0 with their flag.
        Path delays from two samples at 2^47 - 1, at -2^47 and one of each,
        and offsets saturated at both ends
+   * - ts_pd_restart_run
+     - Software mode, the link back to the master 400 ns longer so that every
+       sm is rejected (PD_OUTLIER 100 ns). PD_RESTART lowered from 50 to 5
+       under a run of 10 restarts the filter at the next rejection. With
+       PD_RESTART 0 the run saturates at 255 over 300 rejections, and
+       PD_RESTART 255 then restarts at the next one
    * - ts_epoch_discard_pair
      - Three one-step Syncs on consecutive cycles and a held two-step Sync,
        an ADJUST while the samples wait in the servo, and the Follow_Up swept
@@ -1534,7 +1542,8 @@ between distances 0 and 1.
        Outputs in reset, STATUS 0, no step after the reset, no Delay_Req
        before a new Sync, the Follow_Up, report and Delay_Resp that come after
        counted as unmatched or stale, every counter read, the first
-       Delay_Req after reset with sequenceId 0, and exchanges and lock again
+       Delay_Req after reset with sequenceId 0, and sm samples again after
+       the last reset
 
 .. list-table:: Same-cycle sweeps
    :header-rows: 1

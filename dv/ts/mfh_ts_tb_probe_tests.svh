@@ -1138,6 +1138,57 @@ task t_same_cycle_timeout_sample();
   if (outcome[$] != 1) bench_error("the sample never finished before its timeout");
 endtask
 
+// RUN OF PATH DELAY REJECTIONS
+// Software mode, Delay_Req every 1,500 cycles, PD_OUTLIER 100 ns. The link
+// back to the master grows by 400 ns, so every sm is rejected. PD_RESTART
+// lowered under the run restarts the filter at the next rejection. With
+// PD_RESTART 0 the run saturates at 255 over 300 rejections, and
+// PD_RESTART 255 then restarts at the next one.
+task wait_outliers(longint unsigned n);
+  while (model.counters[CNT_PD_OUTLIER] < n) begin
+    int seen;
+    seen = model.sample_count;
+    while (model.sample_count == seen) @(negedge vif.clk);
+    if (model.samples[$].kind == SAMPLE_SM) readback();
+  end
+endtask
+
+task t_pd_restart_run();
+  longint unsigned restarts;
+  err_start(0, CTRL_DREQ_EN, 1500);
+  start_monitors();
+  wr(A_PD_OUTLIER, 32'd100 * 65536);
+  wr(A_PD_RESTART, 32'd50);
+  start_master();
+  run_syncs(3, 1);
+  if (!model.pd_valid) bench_error("no path delay before the link changed");
+
+  // PD_RESTART lowered to 5 with a run of 10
+  link_sm = link_sm + ns_ticks(400);
+  wait_outliers(10);
+  restarts = model.counters[CNT_PD_RESTART];
+  quiet_wr(A_PD_RESTART, 32'd5);
+  wait_outliers(11);
+  wait_quiet(200);
+  if (model.counters[CNT_PD_RESTART] != restarts + 1)
+    bench_error("the model did not restart at the rejection after PD_RESTART was lowered");
+  expect_cnt(CNT_PD_RESTART, restarts + 1, "PD_RESTART lowered under the run");
+  expect_cnt(CNT_PD_OUTLIER, 11);
+
+  // saturated run
+  quiet_wr(A_PD_RESTART, 32'd0);
+  link_sm = link_sm + ns_ticks(400);
+  wait_outliers(11 + 300);
+  if (model.pd_run != 255) bench_error($sformatf("model run %0d after 300 rejections", model.pd_run));
+  expect_cnt(CNT_PD_RESTART, restarts + 1, "PD_RESTART 0");
+  quiet_wr(A_PD_RESTART, 32'd255);
+  wait_outliers(11 + 301);
+  wait_quiet(200);
+  expect_cnt(CNT_PD_RESTART, restarts + 2, "PD_RESTART 255 with the run saturated");
+  master.sending = 0;
+  wait_exchange_done();
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
@@ -1173,6 +1224,10 @@ task run_probe_test(string name);
     "ts_same_cycle_timeout_sample": begin
       max_cycles = 800_000;
       t_same_cycle_timeout_sample();
+    end
+    "ts_pd_restart_run": begin
+      max_cycles = 900_000;
+      t_pd_restart_run();
     end
     "ts_adjust_limits": begin
       max_cycles = 100_000;
