@@ -1575,6 +1575,17 @@ between distances 0 and 1.
        timeout first (HOLDOVER kept, the sample to ACQUIRE with its PI rate)
        or the sample first (ACQUIRE, then HOLDOVER with the rate at the
        integral), no third outcome, one change along the sweep
+   * - ts_exact_resp_dreq
+     - A Delay_Resp whose last beat is -2 to 6 cycles from DREQ_INTERVAL
+       x (m + 2) cycles after the beat of the Sync that started the timer,
+       so that the exchange takes it -2 to 6 cycles from the due cycle of
+       Delay_Req m + 1: an sm up to and in that cycle, a timeout and an
+       unmatched Delay_Resp from the next cycle on
+   * - ts_pair_gap
+     - Software mode, so PD reads (pair + sm) >>> 1. A Sync with an ms of
+       1 us long before the report of a Delay_Req and one with an ms of
+       3 us whose beat is 2 to 10 cycles before that report: the second is
+       the pair from 6 cycles on, the first below
 
 Integration with the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

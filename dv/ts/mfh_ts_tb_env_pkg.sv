@@ -264,6 +264,7 @@ package mfh_ts_tb_env_pkg;
     tx_item tx_pending[$];
     bit lose_next_report;
     bit lose_next_link;
+    bit lose_all_links;  // the master answers no Delay_Req
     int report_delay_next;  // extra cycles before the next report
     bit tready_hold;  // the MAC holds tready low
     ts_frame eg_queue[$];  // frames a test sends, ahead of the random ones
@@ -1039,7 +1040,7 @@ package mfh_ts_tb_env_pkg;
         it.report_cycle = it.ref_cycle + TX_REPORT + report_delay_next;
         report_delay_next = 0;
         it.lose_report = lose_next_report;
-        it.lose_link = lose_next_link || lose_next_report;
+        it.lose_link = lose_next_link || lose_next_report || lose_all_links;
         lose_next_report = 0;
         lose_next_link = 0;
         tx_pending.push_back(it);

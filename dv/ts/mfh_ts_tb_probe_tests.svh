@@ -1189,6 +1189,138 @@ task t_pd_restart_run();
   wait_exchange_done();
 endtask
 
+// PAIRING AT THE REPORT
+// The pair of an sm is the latest near ms whose message's last beat was on
+// the tap at least 6 cycles before the report of its Delay_Req. Software
+// mode, so the filter takes every sample whole and PD reads
+// (pair + sm) >>> 1. A Sync with an ms of 1 us long before the report and
+// one with an ms of 3 us whose beat is d = 2 to 10 cycles before it.
+function void sync_with_ms(logic [15:0] seq, longint target, int deliver);
+  mfh_ts_rx_ts_t ts;
+  mfh_ts_stamp_t t2;
+  ptp_msg m;
+  ts.valid = 1'b1;
+  ts.phase = 8'd0;
+  ts.stamp = vif.time_bus_o.stamp;
+  t2 = local_stamp(ts.stamp, 8'd0, -longint'(cfg.rx_latency), cfg.inc_nominal);
+  m = sync_msg(master.port, master.domain, seq, 0, t2.sec, {2'b0, t2.ns},
+               longint'(t2.frac) - target);
+  inject_rx(m.build(), deliver, ts);
+endfunction
+
+task t_pair_gap();
+  tx_item it;
+  longint early;
+  longint late;
+  err_start(0, CTRL_DREQ_EN);
+  start_monitors();
+  send_rx(my_sync(16'd1).build());
+  wait_dreq(it);
+  wait_exchange_done();
+  early = 64'sd1000 * 65536;
+  late  = 64'sd3000 * 65536;
+  for (int d = 2; d <= 10; d++) begin
+    mfh_ts_tx_report_t report;
+    logic [31:0] lo, hi;
+    longint sm;
+    longint pd;
+    longint want;
+    int r;
+    sync_with_ms(16'(10 * d), early, vif.cyc + 2);
+    wait_rx_idle();
+    wait_dreq(it);
+    it.lose_report = 1;
+    r = vif.cyc + 40;
+    report.tag = it.seq;
+    report.phase = 8'd0;
+    report.stamp = vif.time_bus_o.stamp;
+    inject_report(r, report);
+    sync_with_ms(16'(10 * d + 1), late, r - d);
+    wait_exchange_done();
+    readback();
+    rd(A_SM, lo);
+    rd(A_SM + 4, hi);
+    sm = longint'($signed({hi[15:0], lo}));
+    rd(A_PD, lo);
+    rd(A_PD + 4, hi);
+    pd = longint'($signed({hi[15:0], lo}));
+    want = ((d >= PAIR_GAP ? late : early) + sm) >>> 1;
+    if (pd != want)
+      bench_error($sformatf(
+                  "Sync %0d cycles before the report: path delay %0d, expected %0d with the %s ms",
+                  d,
+                  pd,
+                  want,
+                  d >= PAIR_GAP ? "second" : "first"
+                  ));
+  end
+endtask
+
+// A DELAY_RESP AND A DUE DELAY_REQ, EXACTLY
+// The exchange takes a message 4 cycles after its last beat and the first
+// Sync taken starts the timer, so Delay_Req m + 1 is due in the cycle the
+// exchange takes a Delay_Resp whose last beat is DREQ_INTERVAL x (m + 2)
+// cycles after that Sync's beat. Then the Delay_Resp ends Delay_Req m first
+// and forms an sm. One cycle later Delay_Req m is replaced (timeout) and its
+// Delay_Resp is unmatched. The distance runs from -2 to 6 cycles. The model takes both at the ports, so the test
+// moves its counters to the outcome it expects.
+task t_exact_resp_dreq();
+  int s;
+  err_start(0, CTRL_DREQ_EN);
+  start_monitors();
+  s = vif.cyc + 20;
+  lose_all_links = 1;
+  sync_at(s, 16'd1);
+  for (int j = 0; j < 9; j++) begin
+    tx_item it;
+    rx_item ri;
+    int d;
+    int last;
+    int m;
+    logic [31:0] rx0, to0, un0, rx1, to1, un1;
+    d = j - 2;
+    wait_dreq(it);
+    // the Delay_Req's number from its departure, which is a few cycles after its due cycle
+    m = (mac_log[$].cycle - s) / 4096 - 1;
+    wait_cycles(TX_TO_REF + TX_REPORT + 8);
+    rd(A_COUNTER + 4 * CNT_DELAY_RESP_RX, rx0);
+    rd(A_COUNTER + 4 * CNT_DELAY_RESP_TIMEOUT, to0);
+    rd(A_COUNTER + 4 * CNT_DELAY_RESP_UNMATCHED, un0);
+    ri = new();
+    ri.f = my_delay_resp(it.seq).build();
+    ri.rx_ts = rx_ts_now(1);
+    last = s + (m + 2) * 4096 + d;
+    ri.deliver = last - (ri.f.data.size() - 1);
+    rx_ready.push_back(ri);
+    wait_cycle(last + 40);
+    rd(A_COUNTER + 4 * CNT_DELAY_RESP_RX, rx1);
+    rd(A_COUNTER + 4 * CNT_DELAY_RESP_TIMEOUT, to1);
+    rd(A_COUNTER + 4 * CNT_DELAY_RESP_UNMATCHED, un1);
+    if (d <= 0) begin
+      if (rx1 - rx0 != 1 || to1 != to0 || un1 != un0)
+        bench_error($sformatf(
+                    "Delay_Resp taken %0d cycles from the due Delay_Req: RX +%0d, TIMEOUT +%0d, UNMATCHED +%0d, expected an sm",
+                    d,
+                    rx1 - rx0,
+                    to1 - to0,
+                    un1 - un0
+                    ));
+    end else begin
+      if (rx1 != rx0 || to1 - to0 != 1 || un1 - un0 != 1)
+        bench_error($sformatf(
+                    "Delay_Resp taken %0d cycles after the due Delay_Req: RX +%0d, TIMEOUT +%0d, UNMATCHED +%0d, expected a timeout",
+                    d,
+                    rx1 - rx0,
+                    to1 - to0,
+                    un1 - un0
+                    ));
+    end
+  end
+  wr(A_CTRL, 0);
+  clear_counters('{CNT_DELAY_RESP_RX, CNT_DELAY_RESP_TIMEOUT, CNT_DELAY_RESP_UNMATCHED,
+                 CNT_TX_REPORT_STALE});
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
@@ -1228,6 +1360,14 @@ task run_probe_test(string name);
     "ts_pd_restart_run": begin
       max_cycles = 900_000;
       t_pd_restart_run();
+    end
+    "ts_pair_gap": begin
+      max_cycles = 200_000;
+      t_pair_gap();
+    end
+    "ts_exact_resp_dreq": begin
+      max_cycles = 200_000;
+      t_exact_resp_dreq();
     end
     "ts_adjust_limits": begin
       max_cycles = 100_000;
