@@ -1233,8 +1233,8 @@ and up to 400 cycles before the Delay_Req leaves for ``DELAY_RESP_TIMEOUT``.
        50 ppm, link 0.5 to 4 us, PHC 0.5 to 4 us either side, one-step or
        two-step, residence time or none. Each Sync and Delay_Resp tagged or
        not at random, ``rx_tvalid_i`` low in 5 to 25% of the cycles inside
-       RX frames, ``CTRL.VLAN_EN``, VLAN_TCI and the MAC addresses changed at
-       random after Delay_Reqs, and about one error frame per 1,400 cycles,
+       RX frames, ``CTRL.VLAN_EN``, VLAN_TCI, the MAC addresses and TIME_LEAD
+       changed at random after Delay_Reqs, and about one error frame per 1,400 cycles,
        tagged or not: malformed
        (version, length, nanoseconds), bad, foreign (domain, port,
        requester), Sync without a timestamp, unmatched Delay_Resp and
@@ -1359,7 +1359,9 @@ outcome is one of the two the specification allows and that the outcome
 changes exactly once along the sweep. Such a sweep does not show on which
 side of the meeting cycle the change falls. The Sync timeout is the exception,
 since both of its events come through the same path and the change must fall
-between distances 0 and 1.
+between distances 0 and 1. The tests ts_exact_report_resp, ts_exact_resp_dreq
+and ts_pair_gap fix the cycle where the specification gives the latencies of
+both requests.
 
 .. list-table:: Error and counter tests
    :header-rows: 1
@@ -1575,6 +1577,10 @@ between distances 0 and 1.
        timeout first (HOLDOVER kept, the sample to ACQUIRE with its PI rate)
        or the sample first (ACQUIRE, then HOLDOVER with the rate at the
        integral), no third outcome, one change along the sweep
+   * - ts_exact_report_resp
+     - The sweep of ts_same_cycle_report_resp, with the outcome fixed at each
+       distance: an sm while the report is on the port no later than the
+       Delay_Resp's last beat, TX_REPORT_MISSING and a stale report after it
    * - ts_exact_resp_dreq
      - A Delay_Resp whose last beat is -2 to 6 cycles from DREQ_INTERVAL
        x (m + 2) cycles after the beat of the Sync that started the timer,

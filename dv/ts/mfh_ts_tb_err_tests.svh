@@ -1694,6 +1694,8 @@ task clear_counters(mfh_ts_cnt_e list[$]);
   end
 endtask
 
+int last_sweep[$];  // outcomes of the last sweep, for the exact tests
+
 task check_one_change(string what, int outcome[$], int first_kind);
   int changes;
   changes = 0;
@@ -1771,6 +1773,7 @@ task t_same_cycle_report_resp();
   $display("INFO %s report minus Delay_Resp -4 to 4 cycles, outcomes (0 sm, 1 missing):%s",
            test_name, list_str(outcome));
   check_one_change("report and Delay_Resp", outcome, 0);
+  last_sweep = outcome;
   wr(A_CTRL, 0);
   clear_counters('{CNT_DELAY_RESP_RX, CNT_TX_REPORT_MISSING, CNT_TX_REPORT_STALE});
 endtask

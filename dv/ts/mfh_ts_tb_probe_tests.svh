@@ -248,9 +248,9 @@ function ts_frame error_frame(int kind, output bit ts_valid);
   return f;
 endfunction
 
-// Error frames, tagged and untagged Syncs, Delay_Req header registers
-// changed after Delay_Reqs and stretches with the MAC's tready low, until the
-// monitor stops
+// Error frames, tagged and untagged Syncs, Delay_Req header registers and
+// TIME_LEAD changed after Delay_Reqs and stretches with the MAC's tready low,
+// until the monitor stops
 task traffic_mixer(logic [31:0] ctrl_base);
   int next_error;
   int dreqs_seen;
@@ -281,11 +281,13 @@ task traffic_mixer(logic [31:0] ctrl_base);
     // Delay_Req header fields change between Delay_Reqs
     if (dreqs_seen != dreq_senstamps_before) begin
       dreqs_seen = dreq_senstamps_before;
-      case ($urandom_range(5))
+      case ($urandom_range(6))
         0: wr(A_CTRL, ctrl_base | ($urandom_range(1) ? CTRL_VLAN_EN : 0));
         1: wr(A_VLAN_TCI, $urandom());
         2: wr(A_DST_MAC_LO, $urandom());
         3: wr(A_SRC_MAC_HI, $urandom());
+        4: wr(A_TIME_LEAD_NS, $urandom_range(255));
+        5: wr(A_TIME_LEAD_FRAC, $urandom());
         default: ;
       endcase
     end
@@ -1321,6 +1323,25 @@ task t_exact_resp_dreq();
                  CNT_TX_REPORT_STALE});
 endtask
 
+// A REPORT AND A DELAY_RESP, EXACTLY
+// The exchange takes a report 4 cycles after tx_ts_valid_i and a message 4
+// cycles after its last beat, the report first in one cycle. The sweep of
+// ts_same_cycle_report_resp offers the report d = -4 to 4 cycles after the
+// first of the Delay_Resp's two beats, so the report comes first up to
+// d = 1, where it is on the port with the last beat, and the Delay_Resp
+// from d = 2.
+task t_exact_report_resp();
+  t_same_cycle_report_resp();
+  if (last_sweep.size() != 9) begin
+    bench_error("the sweep gave no outcomes");
+    return;
+  end
+  foreach (last_sweep[i])
+    if (last_sweep[i] != (i - 4 <= 1 ? 0 : 1))
+      bench_error($sformatf("report %0d cycles after the Delay_Resp's first beat: outcome %0d, expected %0d",
+                            i - 4, last_sweep[i], i - 4 <= 1 ? 0 : 1));
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
@@ -1369,6 +1390,7 @@ task run_probe_test(string name);
       max_cycles = 200_000;
       t_exact_resp_dreq();
     end
+    "ts_exact_report_resp": t_exact_report_resp();
     "ts_adjust_limits": begin
       max_cycles = 100_000;
       t_adjust_limits();

@@ -373,5 +373,13 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   exchange and the servo were written by the RTL's authors. The top-level
   reference model handles each event in the cycle it reaches the core's
   ports, so requests that meet within a few cycles inside the core are
-  checked by sweeping their distance, which shows the outcomes but not the
-  exact cycle at which the outcome changes.
+  checked by sweeping their distance. Where the specification gives the
+  latencies (a report against a Delay_Resp, a Delay_Resp against a due
+  Delay_Req, the ms that pairs with a report, the count cycle of
+  SERVO_STEP and STEP_DROPPED) the tests check the exact cycle. The sweeps
+  of SERVO_EN and of a step against the servo's work, of a Sync timeout
+  against a finishing sample and of counter and IRQ_STATUS clears against
+  other events show the outcomes but not the cycle at which the outcome
+  changes. The specification gives the count cycle of DELAY_REQ_TX,
+  SERVO_STEP and STEP_DROPPED only, so reads of the other counters in busy
+  traffic are checked against a window of cycles that the bench assumes.
