@@ -1160,8 +1160,9 @@ Checkers that run in every test:
   the start of cycle ``t`` in every cycle from the 128th Sync on
 
 The random tests (``ts_random_mix_*``) also read counters and
-``IRQ_STATUS`` while traffic runs, at random cycles about 60 cycles apart,
-and clear counters and ``IRQ_STATUS`` bits at random. The model logs every
+``IRQ_STATUS`` while traffic runs, at random cycles about 45 cycles apart,
+half the reads on the counter of the latest event, and clear counters and
+``IRQ_STATUS`` bits at random. The model logs every
 counter and interrupt event with the cycles in which the core may count it.
 A read in access cycle ``r`` after a clear in access cycle ``w`` must lie
 between the events that must have counted in ``w`` to ``r - 1`` and those
@@ -1228,8 +1229,8 @@ and up to 400 cycles before the Delay_Req leaves for ``DELAY_RESP_TIMEOUT``.
        loop for 80 Syncs and holds the offset under 1 ns. RATE refused while
        SERVO_EN is set, clamped to the limit in software mode, and the
        servo's step and LOCKED after it is enabled again
-   * - ts_random_mix_s31 to ts_random_mix_s34
-     - Closed loop on the test's seed: frequency within plus or minus
+   * - ts_random_mix_s31 to ts_random_mix_s34, ts_random_mix_long_s35
+     - Closed loop on the test's seed, 150 Syncs (400 in the long one): frequency within plus or minus
        50 ppm, link 0.5 to 4 us, PHC 0.5 to 4 us either side, one-step or
        two-step, residence time or none. Each Sync and Delay_Resp tagged or
        not at random, ``rx_tvalid_i`` low in 5 to 25% of the cycles inside
@@ -1465,6 +1466,12 @@ both requests.
    * - ts_snapshot_atomic
      - The snapshot registers read across a rollover give ``T(w + 1)`` and its
        epoch at a nonzero rate, and hold until the next SNAPSHOT
+   * - ts_sample_cmd_cycle
+     - Software mode, runs from reset with two Syncs on the same cycles.
+       ``irq_o`` with only NEW_SAMPLE enabled rises in the cycle after the
+       second sample finishes. SAMPLE acting two cycles and one cycle before
+       that finish copies the first sample's ``t2``, in the finish cycle and
+       after it the second's
    * - ts_step_count_cycle
      - Runs from reset with frames on fixed cycles, the servo's step taken in
        cycle ``t``: SERVO_STEP reads 0 in ``t + 1`` and 1 in ``t + 2`` and
@@ -1501,6 +1508,13 @@ both requests.
      - One-beat and then two-beat frames offered back to back: each Delay_Req
        goes ahead of the first beat offered with it and holds
        ``s_axis_tready_o`` low for exactly one cycle
+   * - ts_dreq_replaced
+     - DREQ_INTERVAL 100, below the longest frame, which the specification
+       does not allow, to see the replacement it describes: during each of
+       four frames of 300 beats Delay_Reqs fall due and replace the one
+       waiting, so one follows each frame and the replaced numbers are
+       missing on the wire. DELAY_REQ_TX equals the Delay_Reqs on the wire
+       and DELAY_RESP_TIMEOUT the number of the last one
    * - ts_dreq_timer
      - Idle port, MAC always ready: Delay_Reqs exactly DREQ_INTERVAL apart
        from a fixed latency after the Sync that starts the timer, later

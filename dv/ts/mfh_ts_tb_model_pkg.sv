@@ -161,6 +161,7 @@ package mfh_ts_tb_model_pkg;
     count_window_t cnt_log[TS_COUNTERS][$];
     count_window_t irq_log[4][$];
     int now;
+    int last_counted;  // the counter of the latest event
     int lat_lo;
     int lat_hi;
 
@@ -178,6 +179,8 @@ package mfh_ts_tb_model_pkg;
     longint ex_ms[$];  // near ms of the current epoch, with the tap cycle of their message
     int ex_ms_cycle[$];
     int unsigned dreq_next_seq;
+    bit dreq_skip_ok;  // the test lets due Delay_Reqs be replaced before they leave
+    int dreq_skipped;
     int dreq_count;
     int dreq_last_cycle;
     int first_sync_cycle;
@@ -265,6 +268,7 @@ package mfh_ts_tb_model_pkg;
 
     function void count(mfh_ts_cnt_e c);
       if (counters[c] != 64'hFFFF_FFFF) counters[c]++;
+      last_counted = c;
       cnt_log[c].push_back('{now + lat_lo, now + lat_hi});
       if (CNT_ERROR_MASK[c]) irq_event(3, now + lat_lo, now + lat_hi);
     endfunction
@@ -448,10 +452,21 @@ package mfh_ts_tb_model_pkg;
     function void dreq_sent(int cycle, logic [SEQ_W-1:0] seq);
       tick(cycle);
       last_event_cycle = cycle;
+      at(cycle, -DREQ_DUE_LAT, 0);
+      // Delay_Reqs replaced before they left keep their numbers off the wire,
+      // and each was the outstanding exchange from its due cycle
+      if (dreq_skip_ok && SEQ_W'(seq - SEQ_W'(dreq_next_seq)) < SEQ_W'(8)) begin
+        while (SEQ_W'(dreq_next_seq) != seq) begin
+          if (dreq_out) count(CNT_DELAY_RESP_TIMEOUT);
+          dreq_out = 1;
+          dreq_has_t3 = 0;
+          dreq_next_seq++;
+          dreq_skipped++;
+        end
+      end
       if (seq != SEQ_W'(dreq_next_seq))
         error(cycle, $sformatf("Delay_Req sequenceId %0d, expected %0d", seq, dreq_next_seq));
       dreq_next_seq = int'(seq) + 1;
-      at(cycle, -DREQ_DUE_LAT, 0);
       if (dreq_out) count(CNT_DELAY_RESP_TIMEOUT);
       at(cycle, 0, 0);
       dreq_out = 1;

@@ -163,10 +163,12 @@ task counter_monitor(int period);
     int pick;
     wait_cycles($urandom_range(period / 2, period));
     if (!monitor_on || vif.rst_ni !== 1'b1) continue;
+    // half the reads go to the counter of the latest event
     pick = $urandom_range(99);
     if (pick < 8) monitor_clear_counter($urandom_range(TS_COUNTERS - 1));
     else if (pick < 18) monitor_irq(1);
     else if (pick < 30) monitor_irq(0);
+    else if (pick < 65) monitor_read_counter(model.last_counted);
     else monitor_read_counter($urandom_range(TS_COUNTERS - 1));
   end
 endtask
@@ -326,7 +328,7 @@ task t_random_mix();
     counter_monitor(60);
     traffic_mixer(CTRL_SERVO_EN | CTRL_STEP_EN | CTRL_DREQ_EN);
   join_none
-  run_syncs(150);
+  run_syncs(test_name.substr(14, 17) == "long" ? 400 : 150);
   monitor_final();
   if (model.state != SERVO_LOCKED) bench_error($sformatf("state %s at the end", model.state.name()));
   if (te_checked == 0) bench_error("time error never measured");
@@ -1342,10 +1344,137 @@ task t_exact_report_resp();
                             i - 4, last_sweep[i], i - 4 <= 1 ? 0 : 1));
 endtask
 
+// DELAY_REQS REPLACED BEFORE THEY LEAVE
+// DREQ_INTERVAL 100 cycles, below the longest egress frame, which the
+// specification does not allow, to see the replacement it describes. While
+// a frame of 300 beats streams, a Delay_Req falls due and waits and the next
+// one replaces it, so one Delay_Req follows the frame and the number of the
+// replaced one is missing on the wire. The master answers none, so every
+// Delay_Req after the first counts one DELAY_RESP_TIMEOUT when it falls due.
+task t_dreq_replaced();
+  tx_item it;
+  int last_tag;
+  int prev_tag;
+  int gaps;
+  int on_wire;
+  err_start(0, CTRL_DREQ_EN, 100);
+  start_monitors();
+  lose_all_links = 1;
+  model.dreq_skip_ok = 1;
+  eg_gap_pct = 0;
+  tready_pct = 100;
+  sync_at(vif.cyc + 20, 16'd1);
+  wait_dreq(it);
+  for (int k = 0; k < 4; k++) begin
+    eg_push(300 * 64);
+    while (eg_queue.size() > 0 || eg_frame != null) @(negedge vif.clk);
+    wait_cycles(30 + 40 * k);
+  end
+
+  // stop right after a Delay_Req left, so none is pending
+  wait_dreq(it);
+  wr(A_CTRL, 0);
+  wait_exchange_done();
+  prev_tag = -1;
+  gaps = 0;
+  on_wire = 0;
+  foreach (mac_log[i]) begin
+    if (!mac_log[i].dreq) continue;
+    on_wire++;
+    if (prev_tag >= 0 && int'(mac_log[i].tag) != prev_tag + 1) begin
+      gaps++;
+      if (i == 0 || !mac_log[i-1].last || mac_log[i-1].dreq)
+        bench_error($sformatf("Delay_Req %0d after a gap in the numbers does not follow a frame",
+                              mac_log[i].tag));
+    end
+    prev_tag = int'(mac_log[i].tag);
+  end
+  last_tag = prev_tag;
+  $display("INFO %s %0d Delay_Reqs on the wire up to number %0d, %0d gaps in the numbers",
+           test_name, on_wire, last_tag, gaps);
+  if (gaps < 4) bench_error($sformatf("%0d gaps in the Delay_Req numbers after 4 frames of 300 beats", gaps));
+  expect_cnt(CNT_DELAY_REQ_TX, on_wire);
+  expect_cnt(CNT_DELAY_RESP_TIMEOUT, last_tag, "every Delay_Req after the first replaced one");
+endtask
+
+// A SAMPLE COMMAND IN THE CYCLE A SAMPLE FINISHES
+// A sample is finished in the cycle that sets IRQ_STATUS.NEW_SAMPLE, cycle f,
+// so irq_o with only NEW_SAMPLE enabled rises in f + 1. SAMPLE acting in f
+// copies the new sample and one acting in f - 1 the one before. Runs from
+// reset with the same frames on the same cycles, in software mode.
+task sample_cmd_run(int act_rel, output int rise_rel, output mfh_ts_stamp_t t2_read,
+                    output mfh_ts_stamp_t t2_old, output mfh_ts_stamp_t t2_new);
+  int c;
+  logic [31:0] v[4];
+  err_start(0, 0);
+  wr(A_IRQ_ENABLE, IRQ_NEW_SAMPLE);
+  send_rx(my_sync(16'd1).build());
+  t2_old = model.last.t2;
+  wr(A_IRQ_STATUS, 32'hF);
+  wait_cycles(20);
+  if (vif.irq_o !== 1'b0) bench_error("irq_o high before the second Sync");
+  c = vif.cyc + 20;
+  inject_rx(my_sync(16'd2).build(), c, rx_ts_now(1));
+  rise_rel = -1;
+  fork
+    begin
+      timed.delete();
+      if (act_rel > -100) begin
+        timed_push(c + act_rel - 1, 1, A_CMD, CMD_SAMPLE);
+        apb_timed();
+      end
+    end
+    begin
+      for (int n = 0; n < 300 && rise_rel < 0; n++) begin
+        @(posedge vif.clk);
+        if (vif.irq_o === 1'b1) rise_rel = vif.cyc - c;
+      end
+    end
+  join
+  t2_new = model.last.t2;
+  for (int a = 0; a < 4; a++) rd(A_T2 + 4 * a, v[a]);
+  t2_read.sec = {v[1][15:0], v[0]};
+  t2_read.epoch = v[1][17:16];
+  t2_read.ns = v[2][29:0];
+  t2_read.frac = v[3][15:0];
+endtask
+
+task t_sample_cmd_cycle();
+  int rise;
+  int got;
+  mfh_ts_stamp_t t2_read, t2_old, t2_new;
+  sample_cmd_run(-100, rise, t2_read, t2_old, t2_new);
+  if (rise < 0) begin
+    bench_error("irq_o never rose for the second sample");
+    return;
+  end
+  $display("INFO %s irq_o rose %0d cycles after the Sync's beat, so the sample finished in %0d",
+           test_name, rise, rise - 1);
+  for (int d = -2; d <= 1; d++) begin
+    bit want_new;
+    want_new = (d >= 0);
+    sample_cmd_run(rise - 1 + d, got, t2_read, t2_old, t2_new);
+    if (got != rise) bench_error($sformatf("irq_o rose after %0d cycles, first run %0d", got, rise));
+    if (t2_old == t2_new) bench_error("the two samples have one t2");
+    if (t2_read !== (want_new ? t2_new : t2_old))
+      bench_error($sformatf(
+                  "SAMPLE acting %0d cycles from the finish copied t2 %s, expected the %s sample's %s",
+                  d,
+                  stamp_str(
+                      t2_read
+                  ),
+                  want_new ? "new" : "old",
+                  stamp_str(
+                      want_new ? t2_new : t2_old
+                  )
+                  ));
+  end
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
-    max_cycles = 1_000_000;
+    max_cycles = 2_000_000;
     t_random_mix();
     return;
   end
@@ -1391,6 +1520,14 @@ task run_probe_test(string name);
       t_exact_resp_dreq();
     end
     "ts_exact_report_resp": t_exact_report_resp();
+    "ts_dreq_replaced": begin
+      max_cycles = 100_000;
+      t_dreq_replaced();
+    end
+    "ts_sample_cmd_cycle": begin
+      max_cycles = 100_000;
+      t_sample_cmd_cycle();
+    end
     "ts_adjust_limits": begin
       max_cycles = 100_000;
       t_adjust_limits();
