@@ -1230,9 +1230,11 @@ and up to 400 cycles before the Delay_Req leaves for ``DELAY_RESP_TIMEOUT``.
        SERVO_EN is set, clamped to the limit in software mode, and the
        servo's step and LOCKED after it is enabled again
    * - ts_random_mix_s31 to ts_random_mix_s34, ts_random_mix_long_s35
-     - Closed loop on the test's seed, 150 Syncs (400 in the long one): frequency within plus or minus
-       50 ppm, link 0.5 to 4 us, PHC 0.5 to 4 us either side, one-step or
-       two-step, residence time or none. Each Sync and Delay_Resp tagged or
+     - Closed loop on the test's seed, 150 Syncs (400 in the long one):
+       frequency within plus or minus 50 ppm, link 0.5 to 4 us, PHC 0.5 to
+       4 us either side, one-step or two-step, residence time or none, and a
+       second boundary of the master 0.1 to 1.8 ms into the run with
+       ``pps_o`` checked against the time bus in every cycle. Each Sync and Delay_Resp tagged or
        not at random, ``rx_tvalid_i`` low in 5 to 25% of the cycles inside
        RX frames, ``CTRL.VLAN_EN``, VLAN_TCI, the MAC addresses and TIME_LEAD
        changed at random after Delay_Reqs, and about one error frame per 1,400 cycles,
@@ -1482,6 +1484,12 @@ both requests.
        before the step and in ``t + 1`` the stepped time and epoch. With an
        ADJUST taken in ``t``, STEP_DROPPED likewise in ``t + 1`` to ``t + 3``
        and cleared in ``t + 1`` and ``t + 2``
+   * - ts_stamp_limits
+     - INC_NOMINAL 255.99 ns, RX_LATENCY and TX_LATENCY 0xFFFFFFFF and phase
+       255 on latched stamps chosen so that ``t2`` borrows a second and
+       ``t3`` carries one, each read back. Two-step Syncs whose corrections
+       are both 2^63 - 1 or both -2^63 are far, because the sum is exact,
+       and -2^63 with 2^63 - 1 is near
    * - ts_adjust_limits
      - INC_NOMINAL 255.99 ns and the rate at -13,421,773. ADJUSTs taken on
        chosen PHC times: nanoseconds and fraction all at their largest (two

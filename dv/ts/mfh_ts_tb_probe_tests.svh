@@ -301,7 +301,8 @@ task traffic_mixer(logic [31:0] ctrl_base);
 endtask
 
 // Closed loop on this run's seed with every checker on: random frequency,
-// link, offset and Sync kind, tagged and untagged frames mixed with error
+// link, offset and Sync kind, a second boundary inside the run with pps_o
+// checked, tagged and untagged frames mixed with error
 // frames, the MAC at 50% ready with stalls, egress load, and the counter
 // and IRQ_STATUS monitor
 task t_random_mix();
@@ -315,6 +316,8 @@ task t_random_mix();
   o.link_ms_ns = $urandom_range(500, 4000);
   o.link_sm_ns = o.link_ms_ns;
   o.residence_ns = $urandom_range(1) ? 0 : 50;
+  // a second boundary of the master inside the run
+  o.master_start_ns = 1_000_000_000 - longint'($urandom_range(100_000, 1_800_000));
   tready_pct = 50;
   eg_load_pct = 20;
   eg_gap_pct = 10;
@@ -322,6 +325,9 @@ task t_random_mix();
   loop_start(o);
   $display("INFO %s RX beats withheld inside frames: %0d%%", test_name, rx_gap_pct);
   sync_index_from = 128;
+  start_monitors();
+  pps_on = 1;
+  wr(A_PPS_WIDTH, $urandom_range(1, 50));
   monitor_reset();
   monitor_on = 1;
   fork
@@ -332,6 +338,7 @@ task t_random_mix();
   monitor_final();
   if (model.state != SERVO_LOCKED) bench_error($sformatf("state %s at the end", model.state.name()));
   if (te_checked == 0) bench_error("time error never measured");
+  if (pps_pulses == 0) bench_error("no second boundary in the run");
   kinds = "";
   foreach (error_frames[k]) kinds = {kinds, $sformatf(" %0d", error_frames[k])};
   $display("INFO %s error frames by kind:%s", test_name, kinds);
@@ -1471,6 +1478,97 @@ task t_sample_cmd_cycle();
   end
 endtask
 
+// TIMESTAMP AND CORRECTION LIMITS
+// INC_NOMINAL at its largest, both latencies at 0xFFFFFFFF and phase 255, on
+// latched stamps chosen so that t2 borrows a second and t3 carries one. Then
+// two-step Syncs whose two corrections sum past the 64 bits of one field,
+// which the exact sum makes far. Every sample is read back.
+function mfh_ts_stamp_t chosen_stamp(longint sec, longint ns, logic [15:0] frac);
+  mfh_ts_stamp_t st;
+  st.epoch = vif.time_bus_o.stamp.epoch;
+  st.sec = SEC_W'(sec);
+  st.ns = NS_W'(ns);
+  st.frac = frac;
+  return st;
+endfunction
+
+task two_step_sync(logic [15:0] seq, logic signed [63:0] c1, logic signed [63:0] c2, bit far);
+  mfh_ts_rx_ts_t ts;
+  mfh_ts_stamp_t t2;
+  logic [31:0] flags, lo, hi;
+  wide_t full;
+  ts.valid = 1'b1;
+  ts.phase = 8'd255;
+  ts.stamp = chosen_stamp(200, 400_000_000, 16'h1234);
+  t2 = local_stamp(ts.stamp, ts.phase, -longint'(cfg.rx_latency), cfg.inc_nominal);
+  inject_rx(sync_msg(master.port, master.domain, seq, 1, t2.sec, 0, c1).build(), vif.cyc + 2, ts);
+  inject_rx(follow_up_msg(master.port, master.domain, seq, t2.sec, {2'b0, t2.ns}, c2).build(),
+            vif.cyc + 40, ts);
+  wait_rx_idle();
+  readback();
+  rd(A_SAMPLE_FLAGS, flags);
+  rd(A_MS, lo);
+  rd(A_MS + 4, hi);
+  full = wide_t'(t2.frac) - wide_t'(c1) - wide_t'(c2);
+  if (flags[0] !== far || (!far && {hi[15:0], lo} !== 48'(full)) || (far && {hi, lo} !== 0))
+    bench_error($sformatf(
+                "corrections %0d and %0d: MS_FAR %0b, MS 0x%04x%08x, expected far %0b",
+                c1,
+                c2,
+                flags[0],
+                hi[15:0],
+                lo,
+                far
+                ));
+endtask
+
+task t_stamp_limits();
+  tx_item it;
+  mfh_ts_rx_ts_t ts;
+  mfh_ts_tx_report_t report;
+  mfh_ts_stamp_t t2;
+  logic [31:0] v;
+  err_start(0, CTRL_DREQ_EN);
+  start_monitors();
+  lose_all_links = 1;
+  wr(A_INC_NS, 32'd255);
+  wr(A_INC_FRAC, 32'hFFFF_FFFF);
+  wr(A_RX_LATENCY, 32'hFFFF_FFFF);
+  wr(A_TX_LATENCY, 32'hFFFF_FFFF);
+
+  // t2 one second back: ns 5 less 65.5 us
+  ts.valid = 1'b1;
+  ts.phase = 8'd255;
+  ts.stamp = chosen_stamp(100, 5, 16'hFFFF);
+  t2 = local_stamp(ts.stamp, ts.phase, -longint'(cfg.rx_latency), cfg.inc_nominal);
+  if (t2.sec != 99) bench_error("the chosen stamp does not borrow a second");
+  inject_rx(sync_msg(master.port, master.domain, 16'd1, 0, t2.sec, {2'b0, t2.ns}, 0).build(),
+            vif.cyc + 2, ts);
+  wait_rx_idle();
+  readback();
+
+  // t3 one second on: ns 999,999,999 plus 65.5 us
+  wait_dreq(it);
+  it.lose_report = 1;
+  report.tag = it.seq;
+  report.phase = 8'd255;
+  report.stamp = chosen_stamp(100, 999_999_999, 16'hFFFF);
+  inject_report(vif.cyc + 10, report);
+  wait_cycles(40);
+  if (!model.dreq_has_t3 || model.dreq_t3.sec != 101)
+    bench_error("the chosen report does not carry a second");
+  send_rx(delay_resp_msg(master.port, master.domain, it.seq, 101, 30'd100, 0, cfg.own_port).build());
+  readback();
+  wr(A_CTRL, 0);
+
+  // corrections past 64 bits in sum
+  two_step_sync(16'd10, 64'sh7FFF_FFFF_FFFF_FFFF, 64'sh7FFF_FFFF_FFFF_FFFF, 1);
+  two_step_sync(16'd11, -64'sh8000_0000_0000_0000, -64'sh8000_0000_0000_0000, 1);
+  two_step_sync(16'd12, -64'sh8000_0000_0000_0000, 64'sh7FFF_FFFF_FFFF_FFFF, 0);
+  two_step_sync(16'd13, 64'sh4000_0000_0000_0000, -64'sh4000_0000_0000_0000 + 64'sd5000, 0);
+  wait_exchange_done();
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
@@ -1527,6 +1625,10 @@ task run_probe_test(string name);
     "ts_sample_cmd_cycle": begin
       max_cycles = 100_000;
       t_sample_cmd_cycle();
+    end
+    "ts_stamp_limits": begin
+      max_cycles = 100_000;
+      t_stamp_limits();
     end
     "ts_adjust_limits": begin
       max_cycles = 100_000;

@@ -13,6 +13,7 @@ typedef struct {
   longint residence_ns;
   int dreq_interval;
   longint master_start_sec;
+  longint master_start_ns;
   bit servo_en;
 } loop_opts_t;
 
@@ -29,6 +30,7 @@ function loop_opts_t loop_defaults();
   o.residence_ns = 0;
   o.dreq_interval = 4096;
   o.master_start_sec = 10;
+  o.master_start_ns = 123_456_789;
   o.servo_en = 1;
   return o;
 endfunction
@@ -41,7 +43,7 @@ task loop_start(loop_opts_t o);
   master.vlan = o.vlan;
   master.noise_ticks = longint'(ps_ticks(o.noise_ps));
   master.residence_max = o.residence_ns * 65536;
-  master.start = wide_t'(o.master_start_sec) * TICKS_SEC + ns_ticks(123_456_789);
+  master.start = wide_t'(o.master_start_sec) * TICKS_SEC + ns_ticks(o.master_start_ns);
   link_ms = ns_ticks(o.link_ms_ns) + ps_ticks(317);
   link_sm = ns_ticks(o.link_sm_ns) + ps_ticks(317);
   asym = (o.link_ms_ns - o.link_sm_ns) * 65536 / 2;
