@@ -1490,6 +1490,11 @@ both requests.
        ``t3`` carries one, each read back. Two-step Syncs whose corrections
        are both 2^63 - 1 or both -2^63 are far, because the sum is exact,
        and -2^63 with 2^63 - 1 is near
+   * - ts_far_start_limits
+     - Servo enabled in FREE_RUN, Syncs whose ``t1`` is 2, -2, 1,000,
+       -1,000, 2^47 and -(2^47 - 3) seconds from ``t2``: each far ms steps
+       the PHC by minus its seconds and nanoseconds difference, checked on
+       the time bus, and leaves the servo in FREE_RUN
    * - ts_adjust_limits
      - INC_NOMINAL 255.99 ns and the rate at -13,421,773. ADJUSTs taken on
        chosen PHC times: nanoseconds and fraction all at their largest (two
@@ -1526,7 +1531,9 @@ both requests.
    * - ts_dreq_timer
      - Idle port, MAC always ready: Delay_Reqs exactly DREQ_INTERVAL apart
        from a fixed latency after the Sync that starts the timer, later
-       Syncs not moving it. None with DREQ_EN cleared and none after it is
+       Syncs not moving it. DELAY_REQ_TX read in the cycle the MAC takes a
+       Delay_Req shows the count before it and one cycle later the count
+       with it, and a clear in that cycle keeps it. None with DREQ_EN cleared and none after it is
        set again until the next Sync, which restarts the timer with the same
        latency. DREQ_INTERVAL 1,500, then 0 (none). The MAC stalled across a
        due Delay_Req and the next: the offered beat held, both leave, one
@@ -1594,6 +1601,12 @@ both requests.
        first: MS_VALID clear after the step, each sample finished or counted
        once in EPOCH_DISCARD, all three with the first beat, none once they
        have finished, and never more for a later ADJUST
+   * - ts_same_cycle_step_en
+     - The servo in ACQUIRE, a Sync with an offset of about 5 us and
+       STEP_EN cleared 0 to 40 cycles after its beat: either the step
+       (SERVO_STEP, rate 0, a new epoch) or the clamped offset (OFFSET_CLAMP,
+       a PI rate, the same epoch), never a mix, no STEP_DROPPED, one change
+       along the sweep
    * - ts_same_cycle_timeout_sample
      - The servo in HOLDOVER, then a Sync with SYNC_TIMEOUT 1 to 64: the
        timeout first (HOLDOVER kept, the sample to ACQUIRE with its PI rate)

@@ -744,6 +744,33 @@ task t_dreq_timer();
   $display("INFO %s first Delay_Req %0d cycles after the Sync's beat plus DREQ_INTERVAL", test_name,
            lat);
 
+  // DELAY_REQ_TX counts in the cycle the MAC takes the Delay_Req: a read
+  // then shows the count before it, a read one cycle later the count with
+  // it, and a clear then keeps it
+  begin
+    logic [31:0] base;
+    logic [31:0] v;
+    rd(A_COUNTER + 4 * CNT_DELAY_REQ_TX, base);
+    timed.delete();
+    timed_push(prev + 4096, 0, A_COUNTER + 4 * CNT_DELAY_REQ_TX);
+    timed_push(prev + 2 * 4096 + 1, 0, A_COUNTER + 4 * CNT_DELAY_REQ_TX);
+    timed_push(prev + 3 * 4096, 1, A_COUNTER + 4 * CNT_DELAY_REQ_TX, 32'h0);
+    apb_timed();
+    if (mac_log[$].cycle != prev + 3 * 4096 || !mac_log[$].dreq)
+      bench_error("the Delay_Req did not leave in the cycle of the clear");
+    if (timed[0].rdata !== base || timed[1].rdata !== base + 2)
+      bench_error($sformatf(
+                  "DELAY_REQ_TX reads %0d in the take cycle and %0d one cycle after the next, expected %0d and %0d",
+                  timed[0].rdata,
+                  timed[1].rdata,
+                  base,
+                  base + 2
+                  ));
+    model.counters[CNT_DELAY_REQ_TX] = 1;
+    expect_cnt(CNT_DELAY_REQ_TX, 1, "cleared in the cycle the MAC took a Delay_Req");
+    prev = prev + 3 * 4096;
+  end
+
   // DREQ_EN cleared: none; set again: none until the next Sync
   wr(A_CTRL, 0);
   n = dreq_senstamps_before;
@@ -1569,6 +1596,123 @@ task t_stamp_limits();
   wait_exchange_done();
 endtask
 
+// STEP_EN CLEARED AROUND A MARKED STEP
+// The servo in ACQUIRE, then a Sync whose offset of about 5 us is over
+// STEP_THRESH, and CTRL.STEP_EN cleared 0 to 40 cycles after its beat. The
+// PHC takes a marked step only while STEP_EN is set, which is the servo's
+// own rule in the same cycle: either the step is made (SERVO_STEP, rate 0,
+// a new epoch) or the offset is clamped (OFFSET_CLAMP, a PI rate, the same
+// epoch), never a mix, and the outcome changes once along the sweep. The
+// model decides at the tap, so a step the core did not make is taken out of
+// its queue and the check of rate_o against it waits for the next reset.
+task step_en_run(int k, output int outcome);
+  tx_item it;
+  int c;
+  int steps0;
+  logic [31:0] st0, st1, nstep, nclamp, ndrop;
+  err_start(0, CTRL_SERVO_EN | CTRL_STEP_EN | CTRL_DREQ_EN, 1000);
+  master.sending = 0;
+  send_rx(my_sync(16'd1).build());
+  wait_dreq(it);
+  wait_exchange_done();
+  wr(A_CTRL, CTRL_SERVO_EN | CTRL_STEP_EN);
+  send_rx(my_sync(16'd2).build());
+  if (model.state != SERVO_ACQUIRE) bench_error("the first offset did not step to ACQUIRE");
+  rd(A_STATUS, st0);
+  settled_hold = 1;
+  master.start = master.start + ns_ticks(5000);
+  steps0 = steps_seen;
+  c = vif.cyc + 10;
+  inject_rx(my_sync(16'd3).build(), c, rx_ts_now(1));
+  master.start = master.start - ns_ticks(5000);
+  timed.delete();
+  timed_push(c + k, 1, A_CTRL, CTRL_SERVO_EN);
+  apb_timed();
+  wait_cycle(c + 150);
+  if (steps_seen == steps0 && model.steps.size() > 0) begin
+    void'(model.steps.pop_front());
+    void'(model.step_cycles.pop_front());
+    model.epoch = model.epoch - 1;
+  end
+  rd(A_STATUS, st1);
+  rd(A_COUNTER + 4 * CNT_SERVO_STEP, nstep);
+  rd(A_COUNTER + 4 * CNT_OFFSET_CLAMP, nclamp);
+  rd(A_COUNTER + 4 * CNT_STEP_DROPPED, ndrop);
+  outcome = 2;
+  if (steps_seen == steps0 + 1 && nstep == 2 && nclamp == 0 && vif.rate_o === '0 &&
+      st1[3:2] == st0[3:2] + 2'd1 && st1[1:0] == SERVO_ACQUIRE)
+    outcome = 0;
+  else if (steps_seen == steps0 && nstep == 1 && nclamp == 1 && vif.rate_o !== '0 &&
+           st1[3:2] == st0[3:2] && st1[1:0] == SERVO_ACQUIRE)
+    outcome = 1;
+  else
+    bench_error($sformatf(
+                "STEP_EN cleared %0d cycles after the Sync: %0d bus steps, SERVO_STEP %0d, OFFSET_CLAMP %0d, rate_o %0d, STATUS 0x%02x before 0x%02x",
+                k,
+                steps_seen - steps0,
+                nstep,
+                nclamp,
+                $signed(vif.rate_o),
+                st1,
+                st0
+                ));
+  if (ndrop != 0) bench_error("STEP_DROPPED with no software command");
+endtask
+
+task t_same_cycle_step_en();
+  int outcome[$];
+  for (int k = 0; k <= 40; k += 2) begin
+    int o;
+    step_en_run(k, o);
+    outcome.push_back(o);
+  end
+  $display("INFO %s STEP_EN cleared 0 to 40 cycles after the Sync, outcomes (0 step, 1 clamped):%s",
+           test_name, list_str(outcome));
+  check_one_change("STEP_EN cleared around a marked step", outcome, 1);
+  if (outcome[$] != 0) bench_error("the step never came before the clear");
+
+  // a last run with the clear long after, which the model predicts
+  err_start(0, CTRL_SERVO_EN | CTRL_STEP_EN);
+  settled_hold = 0;
+endtask
+
+// FAR START AT ITS LIMITS
+// With the servo enabled in FREE_RUN, a far ms steps the PHC by
+// -(ds x 10^9 + t2.ns - t1.ns) ns, ds modulo 2^48. Syncs whose t1 is 2,
+// -2, 1,000, -1,000, 2^47 and -(2^47 - 3) seconds from t2. The
+// bench's image checks the stepped time on the bus.
+task far_sync(longint sec_delta, logic [29:0] t1_ns);
+  mfh_ts_rx_ts_t ts;
+  mfh_ts_stamp_t t2;
+  int steps0;
+  ts.valid = 1'b1;
+  ts.phase = 8'($urandom());
+  ts.stamp = vif.time_bus_o.stamp;
+  t2 = local_stamp(ts.stamp, ts.phase, -longint'(cfg.rx_latency), cfg.inc_nominal);
+  steps0 = steps_seen;
+  inject_rx(sync_msg(master.port, master.domain, 16'($urandom()), 0, t2.sec - 48'(sec_delta),
+                     {2'b0, t1_ns}, 0).build(), vif.cyc + 2, ts);
+  wait_rx_idle();
+  if (steps_seen != steps0 + 1)
+    bench_error($sformatf("far ms of %0d s gave %0d steps", sec_delta, steps_seen - steps0));
+  expect_status_bit(0, 0, "STATE[0] after a far start");
+  expect_status_bit(1, 0, "STATE[1] after a far start");
+  readback();
+endtask
+
+task t_far_start_limits();
+  err_start(0, CTRL_SERVO_EN | CTRL_STEP_EN);
+  start_monitors();
+  far_sync(2, 30'd999_999_999);
+  far_sync(-2, 30'd0);
+  far_sync(1000, 30'd123);
+  far_sync(-1000, 30'd999_999_000);
+  far_sync(64'sd1 <<< 47, 30'd5);
+  far_sync(-((64'sd1 <<< 47) - 3), 30'd7);
+  expect_cnt(CNT_FAR_SAMPLE, 6);
+  expect_cnt(CNT_SERVO_STEP, 6);
+endtask
+
 // DISPATCH
 task run_probe_test(string name);
   if (name.substr(0, 12) == "ts_random_mix") begin
@@ -1629,6 +1773,14 @@ task run_probe_test(string name);
     "ts_stamp_limits": begin
       max_cycles = 100_000;
       t_stamp_limits();
+    end
+    "ts_same_cycle_step_en": begin
+      max_cycles = 600_000;
+      t_same_cycle_step_en();
+    end
+    "ts_far_start_limits": begin
+      max_cycles = 100_000;
+      t_far_start_limits();
     end
     "ts_adjust_limits": begin
       max_cycles = 100_000;
