@@ -1170,9 +1170,16 @@ that may have. ``DELAY_REQ_TX`` (the cycle the MAC takes the Delay_Req),
 ``SERVO_STEP`` and ``STEP_DROPPED`` (one cycle after the PHC takes or drops
 the step) and ``IRQ_STATUS.STEP`` (the step cycle) have exact windows. The
 specification does not give the count cycle of the other counters, so the
-bench allows the last beat plus 0 to 8 cycles for the tap's checks, plus 1
-to 12 for the exchange and the Sync timeout, plus 1 to 240 for the servo,
-and up to 400 cycles before the Delay_Req leaves for ``DELAY_RESP_TIMEOUT``.
+bench assumes windows of its own, which are not rules of the core: the last
+beat plus 0 to 8 cycles for the tap's checks, plus 1 to 12 for the exchange
+and the Sync timeout, plus 1 to 240 for the servo (three samples of at most
+64 cycles each behind the exchange), and up to 400 cycles before the
+Delay_Req leaves for ``DELAY_RESP_TIMEOUT``. A read outside a window fails.
+So the monitor checks counts in busy traffic, and the count cycles are
+checked exactly only where the specification gives them, in
+ts_step_count_cycle and ts_dreq_timer. We made sure the monitor can fail:
+a copy of the bench whose model left half the RX_MALFORMED events out of
+its log failed ts_random_mix_s31 at the first such read.
 
 .. list-table:: Closed-loop and timestamp tests
    :header-rows: 1
