@@ -1342,6 +1342,39 @@ error. A symmetric link at 0 ppm is not run.
      -
      - -0.5 to 12.2 ps
      - 10 s
+   * - ts_random_mix_s31 (-43.5 ppm, 2.26 us, one-step)
+     - LOCKED in cycle 41,864 of the run
+     - 0.259 ns
+     - -0.1 to 12.1 ps, 149 RX and 148 TX
+     - 21 s
+   * - ts_random_mix_s32 (+20.5 ppm, 3.37 us, two-step)
+     - LOCKED in cycle 42,515
+     - 0.189 ns
+     - 0.1 to 12.2 ps
+     - 22 s
+   * - ts_random_mix_s33 (+25.2 ppm, 0.68 us, one-step)
+     - LOCKED in cycle 41,367
+     - 0.195 ns
+     - 0.1 to 12.1 ps
+     - 25 s
+   * - ts_random_mix_s34 (+28.1 ppm, 2.5 us, one-step)
+     - LOCKED in cycle 41,955
+     - 0.220 ns
+     - 0.1 to 12.2 ps
+     - 22 s
+   * - ts_random_mix_long_s35 (+21.7 ppm, 0.51 us, two-step, 400 Syncs)
+     - LOCKED in cycle 41,603
+     - 0.275 ns over 1,114,729 cycles
+     - 0.0 to 12.2 ps
+     - 64 s
+   * - ts_gain_change_locked
+     - LOCKED again after each change
+     -
+     - 0.0 to 13.2 ps
+     - 30 s
+
+``make test-ts`` at c6e03f7 ran all 64 tests of ``dv/ts/tests.txt`` and
+``dv/ts/tests_err.txt``: 64 passed, 0 failed.
 
 We also ran the two 50 us cases on seeds 5, 11, 12 and 13, with the bench of
 ``make test-ts`` and ``+verilator+seed``. The maximum time error was 0.40,
