@@ -18,7 +18,8 @@ COVERAGE_EXTRA += $(addprefix $(TS_INT_BUILD)/coverage/,$(addsuffix .dat,$(shell
 # and its build is the longest of make test.
 $(TS_INT_BIN): $(TS_INT_RTL) $(TS_INT_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
                $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh \
-               dv/ts/mfh_ts_tb_tests.svh dv/ts/mfh_ts_tb_err_tests.svh $(TS_INT_DIR)/ts_int.mk
+               dv/ts/mfh_ts_tb_tests.svh dv/ts/mfh_ts_tb_err_tests.svh dv/ts/mfh_ts_tb_probe_tests.svh \
+               $(TS_INT_DIR)/ts_int.mk
 	+@$(call vl_build,$(TS_INT_BUILD),mfh_ts_int_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(UNIT_CFLAGS) $(INC) +incdir+$(TB_DIR) +incdir+dv/ts \
 	  $(TS_INT_RTL) $(TS_INT_SRCS))
