@@ -27,9 +27,9 @@ package mfh_ts_tb_model_pkg;
     int kmax;
   } count_window_t;
 
-  // Count cycles after the port cycle of an event, where the specification
-  // does not give them: tap checks, the exchange, the servo's queue and the
-  // Sync timeout. DELAY_REQ_TX, SERVO_STEP and STEP_DROPPED are exact.
+  // Count cycles after the port cycle of an event that the bench assumes for
+  // the tap's checks, the exchange, the servo's queue and the Sync timeout.
+  // The windows of DELAY_REQ_TX, SERVO_STEP and STEP_DROPPED are exact.
   localparam int TAP_LAT = 8;
   localparam int EXCHANGE_LAT = 12;
   localparam int SERVO_LAT = 240;

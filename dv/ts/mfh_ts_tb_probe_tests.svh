@@ -1379,8 +1379,8 @@ task t_exact_report_resp();
 endtask
 
 // DELAY_REQS REPLACED BEFORE THEY LEAVE
-// DREQ_INTERVAL 100 cycles, below the longest egress frame, which the
-// specification does not allow, to see the replacement it describes. While
+// DREQ_INTERVAL 100 cycles, below the longest egress frame and so outside
+// the rule software must keep, to see a waiting Delay_Req replaced. While
 // a frame of 300 beats streams, a Delay_Req falls due and waits and the next
 // one replaces it, so one Delay_Req follows the frame and the number of the
 // replaced one is missing on the wire. The master answers none, so every
