@@ -1159,6 +1159,28 @@ Checkers that run in every test:
 - where a test says so, the time error ``T(t)`` minus the master's time at
   the start of cycle ``t`` in every cycle from the 128th Sync on
 
+The random tests (``ts_random_mix_*``) also read counters and
+``IRQ_STATUS`` while traffic runs, at random cycles about 45 cycles apart,
+half the reads on the counter of the latest event, and clear counters and
+``IRQ_STATUS`` bits at random. The model logs every
+counter and interrupt event with the cycles in which the core may count it.
+A read in access cycle ``r`` after a clear in access cycle ``w`` must lie
+between the events that must have counted in ``w`` to ``r - 1`` and those
+that may have. ``DELAY_REQ_TX`` (the cycle the MAC takes the Delay_Req),
+``SERVO_STEP`` and ``STEP_DROPPED`` (one cycle after the PHC takes or drops
+the step) and ``IRQ_STATUS.STEP`` (the step cycle) have exact windows. The
+specification does not give the count cycle of the other counters, so the
+bench assumes windows of its own, which are not rules of the core: the last
+beat plus 0 to 8 cycles for the tap's checks, plus 1 to 12 for the exchange
+and the Sync timeout, plus 1 to 240 for the servo (three samples of at most
+64 cycles each behind the exchange), and up to 400 cycles before the
+Delay_Req leaves for ``DELAY_RESP_TIMEOUT``. A read outside a window fails.
+So the monitor checks counts in busy traffic, and the count cycles are
+checked exactly only where the specification gives them, in
+ts_step_count_cycle and ts_dreq_timer. We made sure the monitor can fail:
+a copy of the bench whose model left half the RX_MALFORMED events out of
+its log failed ts_random_mix_s31 at the first such read.
+
 .. list-table:: Closed-loop and timestamp tests
    :header-rows: 1
 
@@ -1214,6 +1236,30 @@ Checkers that run in every test:
        loop for 80 Syncs and holds the offset under 1 ns. RATE refused while
        SERVO_EN is set, clamped to the limit in software mode, and the
        servo's step and LOCKED after it is enabled again
+   * - ts_random_mix_s31 to ts_random_mix_s34, ts_random_mix_long_s35
+     - Closed loop on the test's seed, 150 Syncs (400 in the long one):
+       frequency within plus or minus 50 ppm, link 0.5 to 4 us, PHC 0.5 to
+       4 us either side, one-step or two-step, residence time or none, and a
+       second boundary of the master 0.1 to 1.8 ms into the run with
+       ``pps_o`` checked against the time bus in every cycle. Each Sync and Delay_Resp tagged or
+       not at random, ``rx_tvalid_i`` low in 5 to 25% of the cycles inside
+       RX frames, ``CTRL.VLAN_EN``, VLAN_TCI, the MAC addresses and TIME_LEAD
+       changed at random after Delay_Reqs, and about one error frame per 1,400 cycles,
+       tagged or not: malformed
+       (version, length, nanoseconds), bad, foreign (domain, port,
+       requester), Sync without a timestamp, unmatched Delay_Resp and
+       Follow_Up, and another message type. MAC ready 50% with stalls of up
+       to 120 cycles, egress load 20%. Every checker on, the counter and
+       ``IRQ_STATUS`` monitor, LOCKED at the end and the time error under
+       1 ns from the 128th Sync
+   * - ts_gain_change_locked
+     - Locked at +30 ppm, tagged. Gains written in another form of the same
+       value and then halved, RATE_LIMIT lowered to half the rate (``rate_o``
+       unchanged until the next PI update, RATE_CLAMP after it),
+       INC_NOMINAL 10 ppm fast, PD_FILTER_SHIFT 0 and 8, UNLOCK_THRESH 1,
+       LOCK_THRESH 0, LOCK_COUNT 0, ASYMMETRY 100 ns, and ASYMMETRY -500 ns
+       and back with STEP_THRESH 300 ns, which the servo steps. Each change
+       in a quiet stretch, every sample read back, LOCKED again after each
 
 Every closed-loop test uses the recommended settings for N = 4,096 cycles
 (``KP`` 2,147,483,648 and ``KI`` 536,870,912 with shifts of 28,
@@ -1296,6 +1342,39 @@ error. A symmetric link at 0 ppm is not run.
      -
      - -0.5 to 12.2 ps
      - 10 s
+   * - ts_random_mix_s31 (-43.5 ppm, 2.26 us, one-step)
+     - LOCKED in cycle 41,864 of the run
+     - 0.259 ns
+     - -0.1 to 12.1 ps, 149 RX and 148 TX
+     - 21 s
+   * - ts_random_mix_s32 (+20.5 ppm, 3.37 us, two-step)
+     - LOCKED in cycle 42,515
+     - 0.189 ns
+     - 0.1 to 12.2 ps
+     - 22 s
+   * - ts_random_mix_s33 (+25.2 ppm, 0.68 us, one-step)
+     - LOCKED in cycle 41,367
+     - 0.195 ns
+     - 0.1 to 12.1 ps
+     - 25 s
+   * - ts_random_mix_s34 (+28.1 ppm, 2.5 us, one-step)
+     - LOCKED in cycle 41,955
+     - 0.220 ns
+     - 0.1 to 12.2 ps
+     - 22 s
+   * - ts_random_mix_long_s35 (+21.7 ppm, 0.51 us, two-step, 400 Syncs)
+     - LOCKED in cycle 41,603
+     - 0.275 ns over 1,114,729 cycles
+     - 0.0 to 12.2 ps
+     - 64 s
+   * - ts_gain_change_locked
+     - LOCKED again after each change
+     -
+     - 0.0 to 13.2 ps
+     - 30 s
+
+``make test-ts`` at c6e03f7 ran all 64 tests of ``dv/ts/tests.txt`` and
+``dv/ts/tests_err.txt``: 64 passed, 0 failed.
 
 We also ran the two 50 us cases on seeds 5, 11, 12 and 13, with the bench of
 ``make test-ts`` and ``+verilator+seed``. The maximum time error was 0.40,
@@ -1323,7 +1402,9 @@ outcome is one of the two the specification allows and that the outcome
 changes exactly once along the sweep. Such a sweep does not show on which
 side of the meeting cycle the change falls. The Sync timeout is the exception,
 since both of its events come through the same path and the change must fall
-between distances 0 and 1.
+between distances 0 and 1. The tests ts_exact_report_resp, ts_exact_resp_dreq
+and ts_pair_gap fix the cycle where the specification gives the latencies of
+both requests.
 
 .. list-table:: Error and counter tests
    :header-rows: 1
@@ -1386,6 +1467,25 @@ between distances 0 and 1.
    * - ts_sample_freeze
      - The last-sample registers keep their copy through four samples until
        the next SAMPLE
+   * - ts_sample_limits
+     - Software mode, hand-made Syncs with a known ``t2`` and Delay_Resps for
+       a known ``t3``, whose corrections put an ms at 2^47 - 1, 2^47, -2^47
+       and -2^47 - 1, seconds differences of plus and minus one and two, and
+       sm samples at the same limits. Far samples read 0 with their flag.
+       Path delays from two samples at 2^47 - 1, at -2^47 and one of each,
+       and offsets saturated at both ends
+   * - ts_pd_restart_run
+     - Software mode, the link back to the master 400 ns longer so that every
+       sm is rejected (PD_OUTLIER 100 ns). PD_RESTART lowered from 50 to 5
+       under a run of 10 restarts the filter at the next rejection. With
+       PD_RESTART 0 the run saturates at 255 over 300 rejections, and
+       PD_RESTART 255 then restarts at the next one
+   * - ts_epoch_discard_pair
+     - Three one-step Syncs on consecutive cycles and a held two-step Sync,
+       an ADJUST while the samples wait in the servo, and the Follow_Up swept
+       over 153 distances across the cycles in which the servo drops them:
+       EPOCH_DISCARD is the count without the Follow_Up plus one at every
+       distance, also where the exchange and the servo count in one cycle
 
 .. list-table:: Steps, PPS and snapshots
    :header-rows: 1
@@ -1408,6 +1508,40 @@ between distances 0 and 1.
    * - ts_snapshot_atomic
      - The snapshot registers read across a rollover give ``T(w + 1)`` and its
        epoch at a nonzero rate, and hold until the next SNAPSHOT
+   * - ts_sample_cmd_cycle
+     - Software mode, runs from reset with two Syncs on the same cycles.
+       ``irq_o`` with only NEW_SAMPLE enabled rises in the cycle after the
+       second sample finishes. SAMPLE acting two cycles and one cycle before
+       that finish copies the first sample's ``t2``, in the finish cycle and
+       after it the second's
+   * - ts_step_count_cycle
+     - Runs from reset with frames on fixed cycles, the servo's step taken in
+       cycle ``t``: SERVO_STEP reads 0 in ``t + 1`` and 1 in ``t + 2`` and
+       ``t + 3``, a clear in ``t`` or ``t + 1`` keeps it and one in ``t + 2``
+       clears it, STATUS in ``t + 5`` (ACQUIRE, new epoch, PD_VALID, no
+       MS_VALID), an ``IRQ_STATUS.STEP`` clear in ``t + 1`` keeps the bit and
+       one in ``t + 2`` clears it, SNAPSHOT taken in ``t`` holds the time
+       before the step and in ``t + 1`` the stepped time and epoch. With an
+       ADJUST taken in ``t``, STEP_DROPPED likewise in ``t + 1`` to ``t + 3``
+       and cleared in ``t + 1`` and ``t + 2``
+   * - ts_stamp_limits
+     - INC_NOMINAL 255.99 ns, RX_LATENCY and TX_LATENCY 0xFFFFFFFF and phase
+       255 on latched stamps chosen so that ``t2`` borrows a second and
+       ``t3`` carries one, each read back. Two-step Syncs whose corrections
+       are both 2^63 - 1 or both -2^63 are far, because the sum is exact,
+       and -2^63 with 2^63 - 1 is near
+   * - ts_far_start_limits
+     - Servo enabled in FREE_RUN, Syncs whose ``t1`` is 2, -2, 1,000,
+       -1,000, 2^47 and -(2^47 - 3) seconds from ``t2``: each far ms steps
+       the PHC by minus its seconds and nanoseconds difference, checked on
+       the time bus, and leaves the servo in FREE_RUN
+   * - ts_adjust_limits
+     - INC_NOMINAL 255.99 ns and the rate at -13,421,773. ADJUSTs taken on
+       chosen PHC times: nanoseconds and fraction all at their largest (two
+       carries into the seconds), one fraction unit back, one second back
+       from 0, the largest positive and negative seconds (seconds modulo
+       2^48), and counting over the seconds wrap with a PPS pulse. The time
+       bus every cycle and SNAPSHOT taken with each ADJUST
 
 .. list-table:: Transmit merge
    :header-rows: 1
@@ -1427,6 +1561,23 @@ between distances 0 and 1.
      - One-beat and then two-beat frames offered back to back: each Delay_Req
        goes ahead of the first beat offered with it and holds
        ``s_axis_tready_o`` low for exactly one cycle
+   * - ts_dreq_replaced
+     - DREQ_INTERVAL 100, below the longest frame, which the specification
+       does not allow, to see the replacement it describes: during each of
+       four frames of 300 beats Delay_Reqs fall due and replace the one
+       waiting, so one follows each frame and the replaced numbers are
+       missing on the wire. DELAY_REQ_TX equals the Delay_Reqs on the wire
+       and DELAY_RESP_TIMEOUT the number of the last one
+   * - ts_dreq_timer
+     - Idle port, MAC always ready: Delay_Reqs exactly DREQ_INTERVAL apart
+       from a fixed latency after the Sync that starts the timer, later
+       Syncs not moving it. DELAY_REQ_TX read in the cycle the MAC takes a
+       Delay_Req shows the count before it and one cycle later the count
+       with it, and a clear in that cycle keeps it. None with DREQ_EN cleared and none after it is
+       set again until the next Sync, which restarts the timer with the same
+       latency. DREQ_INTERVAL 1,500, then 0 (none). The MAC stalled across a
+       due Delay_Req and the next: the offered beat held, both leave, one
+       DELAY_RESP_TIMEOUT
 
 .. list-table:: Registers, interrupts and reset
    :header-rows: 1
@@ -1455,6 +1606,15 @@ between distances 0 and 1.
        cycles, then 31 with ``time_step_o`` and 34. The rest of the egress
        frame leaves as a frame of its own and traffic goes on after
        programming
+   * - ts_reset_phases
+     - Reset of the core with a Follow_Up awaited, a Delay_Req offered to a
+       stalled MAC, a Delay_Req outstanding before and after its report, and
+       a Sync whose sample steps the PHC 1 to 41 cycles before the reset.
+       Outputs in reset, STATUS 0, no step after the reset, no Delay_Req
+       before a new Sync, the Follow_Up, report and Delay_Resp that come after
+       counted as unmatched or stale, every counter read, the first
+       Delay_Req after reset with sequenceId 0, and sm samples again after
+       the last reset
 
 .. list-table:: Same-cycle sweeps
    :header-rows: 1
@@ -1481,6 +1641,32 @@ between distances 0 and 1.
        first: MS_VALID clear after the step, each sample finished or counted
        once in EPOCH_DISCARD, all three with the first beat, none once they
        have finished, and never more for a later ADJUST
+   * - ts_same_cycle_step_en
+     - The servo in ACQUIRE, a Sync with an offset of about 5 us and
+       STEP_EN cleared 0 to 40 cycles after its beat: either the step
+       (SERVO_STEP, rate 0, a new epoch) or the clamped offset (OFFSET_CLAMP,
+       a PI rate, the same epoch), never a mix, no STEP_DROPPED, one change
+       along the sweep
+   * - ts_same_cycle_timeout_sample
+     - The servo in HOLDOVER, then a Sync with SYNC_TIMEOUT 1 to 64: the
+       timeout first (HOLDOVER kept, the sample to ACQUIRE with its PI rate)
+       or the sample first (ACQUIRE, then HOLDOVER with the rate at the
+       integral), no third outcome, one change along the sweep
+   * - ts_exact_report_resp
+     - The sweep of ts_same_cycle_report_resp, with the outcome fixed at each
+       distance: an sm while the report is on the port no later than the
+       Delay_Resp's last beat, TX_REPORT_MISSING and a stale report after it
+   * - ts_exact_resp_dreq
+     - A Delay_Resp whose last beat is -2 to 6 cycles from DREQ_INTERVAL
+       x (m + 2) cycles after the beat of the Sync that started the timer,
+       so that the exchange takes it -2 to 6 cycles from the due cycle of
+       Delay_Req m + 1: an sm up to and in that cycle, a timeout and an
+       unmatched Delay_Resp from the next cycle on
+   * - ts_pair_gap
+     - Software mode, so PD reads (pair + sm) >>> 1. A Sync with an ms of
+       1 us long before the report of a Delay_Req and one with an ms of
+       3 us whose beat is 2 to 10 cycles before that report: the second is
+       the pair from 6 cycles on, the first below
 
 Integration with the scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
