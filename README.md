@@ -242,7 +242,7 @@ synth-units`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit, top-level and integration tests of the core | all pass | 124 passed, 0 failed (42 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
+| unit, top-level and integration tests of the core | all pass | 146 passed, 0 failed (64 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
 | RX and TX timestamp error against the exact line time, random phases, tagged and untagged | one phase step (12.2 ps) plus the interpolation error (3.1 ps at the clamp) and 2^-16 ns rounding | -2.4 to +13.9 ps at the rate clamp, 0 to 12.4 ps elsewhere | make test-ts |
 | time error in every cycle from the 128th Sync, -50, 0 (asymmetric link) and +50 ppm, links of 0.5 and 50 us, noise of plus or minus 0.25 ns | under 1 ns | 0.13 to 0.38 ns over the eight closed-loop cases (a symmetric link at 0 ppm is not run) | make test-ts |
 | LOCKED after the first Sync | within 64 Syncs | 10 to 26 Sync intervals | make test-ts |
