@@ -997,7 +997,8 @@ The reset offsets are those of 30 kHz normal cyclic prefix in whole ns: 0,
 A read or write of an address not in the map, or a write to a read-only
 register, is answered with ``PSLVERR`` and has no effect. Counters are not
 read-only in this sense: a write clears them without an error. ``IRQ_STATUS`` bits
-are cleared by writing 1. ``CTRL.COMMIT`` is write-one. Writing ``CTRL`` with
+are cleared by writing 1 (with ``pstrb_i[0]`` set), and an event in the cycle
+of the clearing write keeps its bit set. ``CTRL.COMMIT`` is write-one. Writing ``CTRL`` with
 ``COMMIT`` set and ``ENABLE`` changed applies the enable first.
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value to a
