@@ -245,7 +245,7 @@ synth-units`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit, top-level and integration tests of the core | all pass | 124 passed, 0 failed (42 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
+| unit, top-level and integration tests of the core | all pass | 146 passed, 0 failed (64 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
 | RX and TX timestamp error against the exact line time, random phases, tagged and untagged | one phase step (12.2 ps) plus the interpolation error (3.1 ps at the clamp) and 2^-16 ns rounding | -2.4 to +13.9 ps at the rate clamp, 0 to 12.4 ps elsewhere | make test-ts |
 | time error in every cycle from the 128th Sync, -50, 0 (asymmetric link) and +50 ppm, links of 0.5 and 50 us, noise of plus or minus 0.25 ns | under 1 ns | 0.13 to 0.38 ns over the eight closed-loop cases (a symmetric link at 0 ppm is not run) | make test-ts |
 | LOCKED after the first Sync | within 64 Syncs | 10 to 26 Sync intervals | make test-ts |
@@ -377,5 +377,13 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   exchange and the servo were written by the RTL's authors. The top-level
   reference model handles each event in the cycle it reaches the core's
   ports, so requests that meet within a few cycles inside the core are
-  checked by sweeping their distance, which shows the outcomes but not the
-  exact cycle at which the outcome changes.
+  checked by sweeping their distance. Where the specification gives the
+  latencies (a report against a Delay_Resp, a Delay_Resp against a due
+  Delay_Req, the ms that pairs with a report, the count cycle of
+  SERVO_STEP and STEP_DROPPED) the tests check the exact cycle. The sweeps
+  of SERVO_EN and of a step against the servo's work, of a Sync timeout
+  against a finishing sample and of counter and IRQ_STATUS clears against
+  other events show the outcomes but not the cycle at which the outcome
+  changes. The specification gives the count cycle of DELAY_REQ_TX,
+  SERVO_STEP and STEP_DROPPED only, so reads of the other counters in busy
+  traffic are checked against a window of cycles that the bench assumes.
