@@ -118,12 +118,16 @@ Every frame on the transmit port is checked against the model:
   ``tuser``,
 - the start rules: a packet starts after its symbol completed and no earlier
   than ``S(n) + UL_TX_OPEN``, can finish by its deadline, and does not start
-  after the cycle its context is freed. The start cycle is the first offer minus 8,
-  as the specification gives it with ``m_axis_tready_i`` high. A stalled
-  port holds frames that have already started, so a start ``t`` earlier than
-  that is allowed when the port stalled in some cycle between ``t`` and the
-  offer and the extra delay is at most twice those stalled cycles plus 8.
-  Every rule is checked for all starts in that range,
+  after the cycle its context is freed. The model takes the range of
+  possible start cycles from the specification alone. The latest is the
+  first offer minus 8. An earlier start ``t`` needs ``m_axis_tready_i`` low
+  in some cycle from ``t`` to ``t + 7``, because the offer is exactly
+  8 cycles after the start when it is high. No start comes while more than
+  8 beats of earlier frames wait to be taken, before the previous packet's
+  start plus its beats less one (one read per beat, and a killed frame
+  reads nothing more), before the symbol completed or before
+  ``S(n) + UL_TX_OPEN``. A frame whose range is empty is an error, and every
+  rule is checked for all starts in the range,
 - earliest deadline first. A frame is an error when another class with an
   earlier deadline (ties to the older symbol, then the lower stream) had
   been eligible for 16 cycles before the earliest possible start and still
@@ -141,10 +145,13 @@ Every frame on the transmit port is checked against the model:
   each payload beat either its own data or zero, with the header intact. A
   frame whose context was freed before it could have started must not end
   as a good frame,
-- the pacer bucket: from reset, and again after an idle gap that fills it,
-  the model follows the bucket through every start it knows to the cycle and
-  requires ``b(t) + PACER_RATE`` to hold the packet's charge in its start
-  cycle ``t``,
+- the pacer bucket at every start: for each cycle of a packet's start range
+  the model keeps the most the bucket can hold after a start in that cycle,
+  over every choice of earlier starts within their ranges, from an empty
+  bucket at reset. A packet is an error when ``b(t) + PACER_RATE`` holds
+  its charge in no cycle ``t`` of its range. With ``m_axis_tready_i`` high
+  every range is one cycle and the bucket is followed exactly. Within 64
+  cycles of a newly active set the bucket is taken as full,
 - the UL counters: ``UL_INCOMPLETE``, ``UL_LATE``, ``UL_OVERRUN``,
   ``UL_PACKETS``, ``UL_BYTES`` and ``UL_KILLED``. A section that is pending
   when an overrun drops its symbol, but could no longer finish by its

@@ -175,15 +175,23 @@ package mfh_top_tb_ul_model_pkg;
     ul_frame cur;
     int stall_total;
     int stall_hist[1<<HIST_BITS];
-    int prev_o;
-    int prev_t_lo;
     int unsigned seq_tx[LAYERS];
 
-    // pacer bucket in 1/16 bytes, known while every start since reset or a
-    // long idle gap was seen on its exact cycle
-    longint bucket;
-    bit bucket_known;
-    int bucket_t;
+    // start ranges, from the tready history and the beats taken
+    int low_total;
+    int low_hist[1<<HIST_BITS];  // tready-low cycles up to each cycle
+    int taken_total;  // beats taken since reset
+    int take_cycle[16];  // take cycle of beat n at n mod 16
+    int beats_started;  // beats of the frames offered since reset
+
+    // Pacer bucket in 1/16 bytes. For each cycle the previous packet may have
+    // started in, prev_after holds the most the bucket can hold in the cycle
+    // after, or -1 where it cannot have started. Reset acts as a start of
+    // nothing that leaves the bucket empty.
+    int prev_lo;
+    int prev_hi;
+    int prev_gap;  // cycles from a start to the earliest next start
+    longint prev_after[];
 
     bit trace;  // +UL_TRACE lists frames, descriptors and combiner symbols
 
@@ -237,12 +245,14 @@ package mfh_top_tb_ul_model_pkg;
       ring_ptr = 0;
       foreach (slot_owner[s]) slot_owner[s] = null;
       cur = null;
-      prev_o = -NEVER;
-      prev_t_lo = -NEVER;
       foreach (seq_tx[s]) seq_tx[s] = 0;
-      bucket = 0;
-      bucket_known = 1;
-      bucket_t = c;
+      taken_total = 0;
+      beats_started = 0;
+      prev_lo = c;
+      prev_hi = c;
+      prev_gap = 1;
+      prev_after = new[1];
+      prev_after[0] = 0;
       last_reset_cycle = c;
     endfunction
 
@@ -702,48 +712,106 @@ package mfh_top_tb_ul_model_pkg;
       return KEEP_W'((65'(1) << n) - 1);
     endfunction
 
-    // The bucket b(t) must hold the charge with the gain of the start cycle,
-    // b(t) + PACER_RATE, and then b(t + 1) = min(cap, b(t) + PACER_RATE - charge).
-    // The model keeps b of the cycle after the last start it knows.
-    function void pacer_check(ul_frame f, tb_cfg cfg);
-      longint rate, overhead, cap, charge, level;
+    // START RANGE
+    // The first beat of a packet started in cycle t is offered in t + 8 when
+    // tready is high from t to t + 7, so a start before the offer minus 8
+    // needs a low cycle in its first 8. A packet starts only while at most 8
+    // beats of earlier frames wait to be taken, and only after the previous
+    // packet has issued its last read, one read per beat.
+    function int lows_in(int a, int b);
+      if (b - a >= (1 << HIST_BITS) - 8) return 1;
+      return low_hist[b&((1<<HIST_BITS)-1)] - low_hist[(a-1)&((1<<HIST_BITS)-1)];
+    endfunction
+
+    function bit may_start(int t, int o);
+      return t == o - int'(UL_START_LAT) || lows_in(t, t + int'(UL_START_LAT) - 1) > 0;
+    endfunction
+
+    function void start_range(ul_frame f, int o);
+      int lo, hi;
+      hi = o - int'(UL_START_LAT);
+      lo = last_reset_cycle + 1;
+      if (prev_lo + prev_gap > lo) lo = prev_lo + prev_gap;
+      if (taken_total != beats_started)
+        error(o, $sformatf(
+              "UL frame offered in cycle %0d while %0d beats of earlier frames were not taken",
+              o,
+              beats_started - taken_total
+              ));
+      else if (beats_started > int'(UL_START_LAT) &&
+               take_cycle[(beats_started-int'(UL_START_LAT)-1)%16] + 1 > lo)
+        lo = take_cycle[(beats_started-int'(UL_START_LAT)-1)%16] + 1;
+      if (lo > hi) begin
+        error(o, $sformatf(
+              "UL frame offered in cycle %0d has no start cycle that the start rules allow (earliest %0d, latest %0d): more than 8 beats of earlier frames waited, or the previous packet's reads were not issued",
+              o,
+              lo,
+              hi
+              ));
+        lo = hi;
+      end
+      while (lo < hi && !may_start(lo, o)) lo++;
+      f.t_lo = lo;
+      f.t_hi = hi;
+      if (lo != hi) hit("ul_start_range_under_stall");
+    endfunction
+
+    // PACER
+    // A packet starts in t only when b(t) + PACER_RATE holds its charge, and
+    // then b(t + 1) = min(cap, b(t) + PACER_RATE - charge). The model carries
+    // the largest bucket that some start cycles within the ranges allow, so a
+    // start is an error only when no choice of earlier starts lets it through.
+    // With tready high every range is one cycle and the bucket is exact.
+    function void pacer_check(ul_frame f, tb_cfg cfg, int gap);
+      longint rate, overhead, cap, charge, q, via;
+      longint after[];
+      bit free_run, any;
       rate = longint'(cfg.w[W_PACER_RATE][15:0]);
       overhead = longint'(cfg.w[W_PACER_OVERHEAD][7:0]);
       cap = 16 * (32 + 48 * longint'(cfg.max_pkt_prbs()) + overhead);
       charge = 16 * (longint'(f.bytes) + overhead);
-      if (f.t_lo != f.t_hi || rate == 0 ||
-          (f.t_hi + 64 >= dl.format_lo && f.t_hi <= dl.format_hi + 64)) begin
-        bucket_known = 0;
-        bucket_t = f.t_hi;
-        return;
-      end
-      if (!bucket_known) begin
-        // no start since bucket_t, so a gap this long leaves the bucket full
-        if (longint'(f.t_hi - bucket_t) <= (cap + rate - 1) / rate + 1) begin
-          bucket_t = f.t_hi;
-          return;
+      after = new[f.t_hi - f.t_lo + 1];
+      // a set changing near the start leaves the bucket unknown, and so does
+      // a range too long to follow, so the bucket is taken as full there
+      free_run = rate == 0 || (f.t_hi + 64 >= dl.format_lo && f.t_lo <= dl.format_hi + 64) ||
+          f.t_hi - prev_lo > (1 << (HIST_BITS - 2));
+      any = 0;
+      q = -1;
+      for (int t = free_run ? f.t_lo : prev_lo + prev_gap; t <= f.t_hi; t++) begin
+        int tp = t - prev_gap;
+        if (q >= 0) q = (q + rate > cap) ? cap : q + rate;
+        if (!free_run && tp >= prev_lo && tp <= prev_hi && prev_after[tp-prev_lo] >= 0) begin
+          via = prev_after[tp-prev_lo] + rate * longint'(prev_gap - 1);
+          if (via > cap) via = cap;
+          if (via > q) q = via;
         end
-        bucket_known = 1;
-        level = cap;
-      end else begin
-        level = bucket + rate * longint'(f.t_hi - bucket_t - 1);
-        if (level > cap) level = cap;
+        if (free_run) q = cap;
+        if (t < f.t_lo) continue;
+        after[t-f.t_lo] = -1;
+        if (q < 0 || !may_start(t, f.o_first) || q + rate < charge) continue;
+        after[t-f.t_lo] = (q + rate - charge > cap) ? cap : q + rate - charge;
+        any = 1;
       end
-      if (level + rate < charge)
+      if (!any && !free_run) begin
         error(f.o_first, $sformatf(
-              "UL frame of symbol %0d stream %0d started in cycle %0d with %0d/16 bytes in the pacer and %0d/16 of gain, its charge is %0d/16",
+              "UL frame of symbol %0d stream %0d started in cycles %0d to %0d, and in none of them can the pacer hold its charge of %0d/16 (rate %0d/16, cap %0d/16)",
               f.hdr.symbol,
               f.hdr.stream,
+              f.t_lo,
               f.t_hi,
-              level,
+              charge,
               rate,
-              charge
+              cap
               ));
-      else hit("ul_pacer_checked");
-      bucket = level + rate - charge;
-      if (bucket > cap) bucket = cap;
-      if (bucket < 0) bucket = 0;
-      bucket_t = f.t_hi;
+        foreach (after[n]) after[n] = cap - charge + rate > cap ? cap : cap - charge + rate;
+      end else if (!free_run) begin
+        hit("ul_pacer_checked");
+        if (f.t_lo != f.t_hi) hit("ul_pacer_checked_under_stall");
+      end
+      prev_after = after;
+      prev_lo = f.t_lo;
+      prev_hi = f.t_hi;
+      prev_gap = gap;
     endfunction
 
     function ul_ctx find_for_frame(int unsigned label);
@@ -757,7 +825,7 @@ package mfh_top_tb_ul_model_pkg;
       ul_ctx x;
       tb_cfg cfg;
       mfh_hdr_t h;
-      int e, stalls, total;
+      int e;
       logic [47:0] da, sa;
       f = new();
       h = hdr_unpack(u.m_data);
@@ -767,18 +835,10 @@ package mfh_top_tb_ul_model_pkg;
       f.all_own = 1;
       f.own_or_zero = 1;
       f.planned = 0;
-      // With the port ready from the start the first beat is offered 8 cycles
-      // later. Each stalled cycle since the start may add one more, and we
-      // allow twice that and 8 cycles of restart.
-      f.t_hi = o - int'(UL_START_LAT);
-      f.t_lo = f.t_hi;
-      total = stalls_between(o - (1 << (HIST_BITS - 2)), o);
-      for (int t = f.t_hi - 1; total > 0 && f.t_hi - t <= 2 * total + 8 && t > prev_t_lo; t--) begin
-        stalls = stalls_between(t, o);
-        if (stalls > 0 && f.t_hi - t <= 2 * stalls + 8) f.t_lo = t;
-      end
       f.bytes = 32 + 48 * int'(h.prb_count);
       f.beats = (f.bytes + 63) / 64;
+      start_range(f, o);
+      beats_started += f.beats;
       if (trace)
         $display(
             "UL TRACE cycle %0d frame symbol %0d stream %0d section %0d PRBs %0d+%0d",
@@ -790,10 +850,15 @@ package mfh_top_tb_ul_model_pkg;
             h.prb_count
         );
       cur = f;
-      prev_o = o;
-      prev_t_lo = f.t_lo;
       cfg = cfg_at(f.t_hi);
-      pacer_check(f, cfg);
+      // a start also comes after the symbol completed and at or after
+      // S + UL_TX_OPEN, which narrows a range that reaches back over an idle port
+      x = find_for_frame(int'(h.symbol));
+      if (x != null && f.t_lo <= x.c_complete && x.c_complete < f.t_hi) f.t_lo = x.c_complete + 1;
+      if (x != null && f.t_lo < x.c_tx_open && x.c_tx_open <= f.t_hi) f.t_lo = x.c_tx_open;
+      while (f.t_lo < f.t_hi && !may_start(f.t_lo, o)) f.t_lo++;
+      // the gap to the next start is settled when this frame ends
+      pacer_check(f, cfg, f.beats - 1);
 
       // header fields from the active set
       da = {cfg.w[W_MAC_DA_HI][15:0], cfg.w[W_MAC_DA_LO]};
@@ -953,7 +1018,8 @@ package mfh_top_tb_ul_model_pkg;
           for (int s = 0; s < 16; s++) begin
             if (y == x && s == int'(h.stream)) continue;
             if (!class_fits(y, s, dl.block_time(f.t_hi), cfg)) continue;
-            if (class_since(y, s) + UL_ORDER_SLACK > f.t_lo) continue;
+            // a class that has not reached S + UL_TX_OPEN is not eligible yet
+            if (class_since(y, s) == NEVER || class_since(y, s) + UL_ORDER_SLACK > f.t_lo) continue;
             if (!goes_before(y, s, x, h.stream, cfg)) continue;
             error(o, $sformatf(
                   "UL frame of symbol %0d stream %0d (deadline %0d) started in cycles %0d to %0d while symbol %0d stream %0d (deadline %0d) waits, eligible since cycle %0d",
@@ -1020,6 +1086,8 @@ package mfh_top_tb_ul_model_pkg;
           f.own_or_zero = 0;
       end
       f.beat++;
+      take_cycle[taken_total%16] = c;
+      taken_total++;
       if (!u.m_last) return;
       frame_end(c, u);
     endfunction
@@ -1029,6 +1097,8 @@ package mfh_top_tb_ul_model_pkg;
       f   = cur;
       cur = null;
       if (f.ctx != null) f.ctx.last_take = c;
+      // a killed frame reads nothing more, so the next start may follow at once
+      if (u.m_user) prev_gap = 1;
       if (u.m_user) begin
         stat_killed++;
         count(C_UL_KILLED, c, c + UL_SLACK);
@@ -1089,6 +1159,8 @@ package mfh_top_tb_ul_model_pkg;
         hit("ul_tready_stall");
       end
       stall_hist[c&((1<<HIST_BITS)-1)] = stall_total;
+      if (!u.m_ready) low_total++;
+      low_hist[c&((1<<HIST_BITS)-1)] = low_total;
       if (r.in_reset) begin
         do_reset(c);
         return;
