@@ -54,6 +54,12 @@ package mfh_top_tb_env_pkg;
     tready_mode_e tready_mode;
     int tready_pct;
     bit tready_hold;  // test holds tready low
+    int hold_until;  // tready_hold ends in this cycle when set
+    int stall_on;  // 1 holds tready on a first beat, 2 on a last beat
+    int stall_len;
+    int stall_times;
+    int stall_left;
+    int stall_seen_cycle;  // cycle the last triggered stall began
     int burst_left;
     bit burst_level;
     tx_rec tx_log[$];
@@ -734,6 +740,8 @@ package mfh_top_tb_env_pkg;
         "ul_comb_beat_after_reset",
         "ul_tready_stall",
         "ul_pacer_checked",
+        "ul_pacer_checked_under_stall",
+        "ul_start_range_under_stall",
         "ul_descriptor_while_pending"
     };
 
@@ -892,6 +900,22 @@ package mfh_top_tb_env_pkg;
           ready = burst_level;
         end
       endcase
+      if (tready_hold && hold_until >= 0 && vif.cyc >= hold_until) begin
+        tready_hold = 0;
+        hold_until  = -1;
+      end
+      // stall triggered by the beat now offered
+      if (stall_left == 0 && stall_times > 0 && vif.m_axis_tvalid_o === 1'b1 &&
+          vif.cyc != stall_seen_cycle + stall_len &&
+          ((stall_on == 1 && tx_cur == null) || (stall_on == 2 && vif.m_axis_tlast_o === 1'b1))) begin
+        stall_left = stall_len;
+        stall_times--;
+        stall_seen_cycle = vif.cyc;
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+        ready = 0;
+      end
       vif.m_axis_tready_i = ready && !tready_hold;
     endfunction
 
@@ -976,6 +1000,11 @@ package mfh_top_tb_env_pkg;
       tready_mode = TREADY_RANDOM;
       tready_pct = 50;
       tready_hold = 0;
+      hold_until = -1;
+      stall_on = 0;
+      stall_times = 0;
+      stall_left = 0;
+      stall_seen_cycle = -1;
       burst_left = 0;
       burst_level = 0;
       tx_stall_last = -NEVER;

@@ -816,6 +816,218 @@ task t_ul_random();
   read_counters();
 endtask
 
+// BACKPRESSURE TESTS
+
+// A stall from beat 10 of the first frame past the deadline of the next
+// class. No packet starts while more than 8 beats of earlier frames wait, so
+// the next class can only start after the stall, too late, and counts late.
+task t_ul_stall_deadline();
+  tb_cfg c;
+  tb_sym s;
+  c = ul_cfg(100, 4, 10000);
+  c.w[W_UL_DEADLINE] = 9000;
+  c.w[W_UL_DEADLINE+1] = 9000;
+  for (int l = 2; l < 16; l++) c.w[W_UL_DEADLINE+l] = 30000;
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  ul_describe_all(s, 4);
+  comb_send(s, cycle_at(s.s_ns) + 8);
+  ul_stall_first_frame(10);
+  hold_until = cycle_at(s.s_ns + 14000);
+  ul_wait_done(s);
+  $display("INFO %s order%s", test_name, ul_order_of(s.label));
+  if (ul_order_of(s.label) != " 0.0 2.0 3.0")
+    bench_error($sformatf("frames left in order%s, expected 0.0 2.0 3.0", ul_order_of(s.label)));
+  read_counters();
+  expect_counter(C_UL_PACKETS, 3);
+  expect_counter(C_UL_LATE, 1);
+  expect_counter(C_UL_KILLED, 0);
+endtask
+
+// Two symbols of split sections, the port stalled on the first or the last
+// beat of every frame. The model follows the pacer through every start.
+task t_ul_stall_on_beat(int on, int unsigned rate);
+  tb_cfg c;
+  tb_sym s, last;
+  c = ul_cfg(48, 4, 10000);
+  c.w[W_MTU] = 18 + 48 * 10;
+  c.w[W_PACER_RATE] = rate;
+  set_deadlines(c, 30000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  stall_on = on;
+  stall_len = on == 1 ? 200 : 90;
+  stall_times = 1000;
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 2; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    ul_describe_all(s, 4, 2);
+    comb_send(s, cycle_at(s.s_ns) + 8);
+    last = s;
+    s = sym_after(s);
+  end
+  ul_wait_done(last);
+  stall_times = 0;
+  read_counters();
+  // 24 PRBs a section, 10 a packet
+  expect_counter(C_UL_PACKETS, 2 * 8 * 3);
+  expect_counter(C_UL_LATE, 0);
+  expect_counter(C_UL_KILLED, 0);
+endtask
+
+// Reset while a frame waits on the held port and more sections are pending.
+// After reset the frame is gone, each stream's sequence starts at 0 and the
+// bucket is empty.
+task t_ul_reset_under_stall();
+  tb_cfg c;
+  tb_sym s;
+  c = ul_cfg(48, 4, 10000);
+  c.w[W_PACER_RATE] = 300;
+  set_deadlines(c, 30000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  ul_describe_all(s, 4, 2);
+  comb_send(s, cycle_at(s.s_ns) + 8);
+  ul_stall_first_frame(3);
+  wait_cycles(500);
+  tx_queue.delete();
+  comb_q.delete();
+  comb_cur = null;
+  apply_reset(3);
+  tready_hold = 0;
+  wait_ready();
+  commit_ok(c);
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  ul_describe_all(s, 4, 2);
+  comb_send(s, cycle_at(s.s_ns) + 8);
+  ul_wait_done(s);
+  read_counters();
+  expect_counter(C_UL_PACKETS, 8);
+  expect_counter(C_UL_KILLED, 0);
+  expect_counter(C_UL_LATE, 0);
+  foreach (tx_log[i])
+  if (tx_log[i].hdr.symbol == 16'(s.label) && tx_log[i].hdr.seq > 1)
+    bench_error($sformatf("stream %0d frame after reset has sequence %0d", tx_log[i].hdr.stream,
+                          tx_log[i].hdr.seq));
+endtask
+
+// UL_LATE, UL_INCOMPLETE and UL_OVERRUN raise their IRQ_STATUS bits, which
+// drive irq_o when enabled and clear on a write of 1
+task ul_expect_irq(logic [31:0] want, string when);
+  logic [31:0] v;
+  reg_read(A_IRQ_STATUS, v);
+  if ((v & 32'h38) !== want)
+    bench_error($sformatf("IRQ_STATUS 0x%0x %s, expected UL bits 0x%0x", v, when, want));
+  if (vif.irq_o !== |(want & irq_enable_shadow))
+    bench_error($sformatf("irq_o %0b %s with UL bits 0x%0x", vif.irq_o, when, want));
+endtask
+
+task t_ul_irq_bits();
+  tb_cfg c;
+  tb_sym s [5];
+  c = ul_cfg(100, 4, 10000);
+  set_deadlines(c, 25000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  wr(A_IRQ_STATUS, 32'h3F);
+  wr(A_IRQ_ENABLE, 32'h38);
+  ul_expect_irq(0, "before any UL event");
+  s[0] = sym(enable_q, enable_i);
+  for (int n = 1; n < 5; n++) s[n] = sym_after(s[n-1]);
+
+  // symbol 0 expires without data, symbol 1 is cut short by the first beat
+  // of symbol 2, and symbol 4 overruns symbol 2, whose first frame waits on
+  // the held port
+  ul_describe(s[0], 0, 0, 0, 8);
+  ul_describe(s[1], 0, 0, 0, 8);
+  for (int n = 2; n < 5; n++) ul_describe_all(s[n], 4);
+  comb_send(s[1], cycle_at(s[1].s_ns) + 8, 100);
+  for (int n = 2; n < 5; n++) comb_send(s[n], cycle_at(s[n].s_ns) + 8);
+  fork
+    ul_stall_first_frame(10);
+  join_none
+
+  wait_cycle(cycle_at(s[1].s_ns) + 8 + 200);
+  ul_expect_irq(0, "while the short symbol fills");
+  wait_cycle(cycle_at(s[2].s_ns) + 8 + 40);
+  ul_expect_irq(32'h20, "after the short symbol ended");
+  wr(A_IRQ_STATUS, 32'h20);
+  ul_expect_irq(0, "after clearing UL_INCOMPLETE");
+
+  wait_cycle(cycle_at(s[0].s_ns + 25000) - 30);
+  ul_expect_irq(0, "before the expiry");
+  wait_cycle(cycle_at(s[0].s_ns + 25000) + 40);
+  ul_expect_irq(32'h08, "after the expiry");
+  wr(A_IRQ_STATUS, 32'h08);
+
+  wait_cycle(cycle_at(s[4].s_ns) - 30);
+  ul_expect_irq(0, "before the overrun");
+  wait_cycle(cycle_at(s[4].s_ns) + 8 + 40);
+  ul_expect_irq(32'h10, "after the overrun");
+  wr(A_IRQ_ENABLE, 32'h08);
+  ul_expect_irq(32'h10, "with only UL_LATE enabled");
+  wr(A_IRQ_STATUS, 32'h10);
+  ul_expect_irq(0, "after clearing UL_OVERRUN");
+  tready_hold = 0;
+  ul_wait_done(s[4]);
+  read_counters();
+  expect_counter(C_UL_INCOMPLETE, 1);
+  expect_counter(C_UL_LATE, 1);
+  expect_counter(C_UL_OVERRUN, 3);
+  expect_counter(C_UL_KILLED, 1);
+  expect_counter(C_UL_PACKETS, 8);
+endtask
+
+// A clearing write of UL_PACKETS and UL_BYTES d cycles after the cycle X in
+// which a frame's last beat is taken. The take cycle is fixed by releasing a
+// held port in a known cycle. The frame counts in X, so a write in X or
+// before keeps the count and one in X + 1 or later clears it.
+task t_ul_counter_clear_at_take();
+  tb_cfg c;
+  tb_sym s;
+  int offsets[5] = '{-2, -1, 0, 1, 2};
+  c = ul_cfg(8, 1, 10000);
+  set_deadlines(c, 30000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  foreach (offsets[n]) begin
+    int x, access, d;
+    logic [31:0] v, b;
+    d = offsets[n];
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    ul_describe(s, 0, 0, 2, 4);
+    comb_send(s, cycle_at(s.s_ns) + 8);
+    tready_hold = 1;
+    while (vif.m_axis_tvalid_o !== 1'b1) @(negedge vif.clk);
+    // four beats from the release, the last taken in x
+    hold_until = vif.cyc + 20;
+    x = hold_until + 3;
+    wait_cycle(x + d - 2);
+    reg_write(A_COUNTER + 4 * C_UL_PACKETS, 0, 4'hF, access);
+    if (access != x + d)
+      bench_error($sformatf("clearing write landed in cycle %0d, meant for %0d", access, x + d));
+    wait_cycles(40);
+    reg_read(A_COUNTER + 4 * C_UL_PACKETS, v);
+    $display("INFO %s clear %0d cycles after the last take: UL_PACKETS reads %0d", test_name, d,
+             v);
+    if (d <= 0 && v !== 1) bench_error($sformatf("clear %0d cycles after the last take lost the frame's count", d));
+    if (d >= 1 && v !== 0) bench_error($sformatf("clear %0d cycles after the last take kept the frame's count", d));
+    reg_read(A_COUNTER + 4 * C_UL_BYTES, b);
+    if (b !== 224) bench_error($sformatf("UL_BYTES reads %0d, expected 224", b));
+    wr(A_COUNTER + 4 * C_UL_PACKETS, 0);
+    wr(A_COUNTER + 4 * C_UL_BYTES, 0);
+    s = sym_after(s);
+  end
+  ul_wait_done(s);
+endtask
+
 // Uplink tests
 task run_ul_test(string name);
   case (name)
@@ -841,6 +1053,12 @@ task run_ul_test(string name);
     "top_ul_full_after_last_column": t_ul_last_column();
     "top_ul_release_under_stalled_frame": t_ul_release_under_stalled_frame();
     "top_ul_random_1", "top_ul_random_2", "top_ul_random_3": t_ul_random();
+    "top_ul_stall_deadline": t_ul_stall_deadline();
+    "top_ul_stall_first_beats": t_ul_stall_on_beat(1, 625);
+    "top_ul_stall_last_beats": t_ul_stall_on_beat(2, 120);
+    "top_ul_reset_under_stall": t_ul_reset_under_stall();
+    "top_ul_irq_bits": t_ul_irq_bits();
+    "top_ul_counter_clear_at_take": t_ul_counter_clear_at_take();
     default: run_concurrent_test(name);
   endcase
 endtask
