@@ -537,6 +537,49 @@ counterexamples.
        for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
        frames.
      - random UL traffic
+   * - ``top_ul_stall_deadline``
+     - The port stalls from beat 10 of the first frame until 5,000 ns past
+       the deadline of the second class. No packet may start while more
+       than 8 beats of earlier frames wait, so the second class starts too
+       late and counts in ``UL_LATE``, and the later classes are sent.
+     - start rules under backpressure
+   * - ``top_ul_stall_first_beats``, ``top_ul_stall_last_beats``
+     - Two symbols of eight split sections in 8-beat packets, the port
+       stalled for 30 cycles on the first beat or for 20 cycles on the last
+       beat of every frame, with ``PACER_RATE`` 100 and 120. The stalls are
+       shorter than the bucket's refill, so every start waits on the pacer.
+       All 48 packets must leave good.
+     - pacer and start rules under backpressure
+   * - ``top_ul_reset_under_stall``
+     - Reset while the first frame of a symbol waits on the held port and
+       seven sections are pending, then a new symbol after bring-up. Every
+       stream's sequence restarts at 0 and the bucket starts empty.
+     - reset in mid-traffic
+   * - ``top_ul_expiry_on_held_last_beat``, ``top_ul_overrun_on_held_last_beat``
+     - The last beat of a frame waits on the stalled port while its
+       context expires or its slot is taken by an overrun. Its reads have
+       reached the banks, so it must end good. The next section's frame is
+       either killed or never started, in which case it counts in
+       ``UL_LATE`` or ``UL_OVERRUN``.
+     - frame kill rule
+   * - ``top_ul_step_on_held_first_beat``
+     - As ``top_ul_step_midframe``, with the port stalled on the first beat
+       of the first frame. The frame must end killed with its header intact.
+     - time step under backpressure
+   * - ``top_ul_pacer_commit_under_stall``
+     - A commit lowers ``PACER_RATE`` from 625 to 150 and the MTU to 10
+       PRBs a packet while frames wait on a port that is ready half the time.
+     - configuration change under backpressure
+   * - ``top_ul_irq_bits``
+     - A short symbol, an expiry with a section unsent and an overrun each
+       set their own ``IRQ_STATUS`` bit and no other, ``irq_o`` follows
+       ``IRQ_ENABLE``, and a write of 1 clears each bit.
+     - UL interrupts
+   * - ``top_ul_counter_clear_at_take``
+     - A held port is released in a known cycle so that a frame's last beat
+       is taken in cycle ``X``. A clearing write of ``UL_PACKETS`` in ``X - 2``
+       to ``X`` must leave it at 1, and one in ``X + 1`` or ``X + 2`` at 0.
+     - concurrent requests, counters
    * - ``top_counter_clear_same_cycle``
      - Packet tails held past the prefetch make underruns of the prefetch
        cycle ``X``. Clearing writes to ``DL_UNDERRUN`` land in ``X + 1``,
@@ -904,6 +947,10 @@ points that no test hit.
      - ``top_ul_descriptor_at_free``, ``top_ul_descriptor_at_step``
    * - ``ul_pacer_checked``, a start checked against the model's bucket
      - the UL tests with ``m_axis_tready_i`` high
+   * - ``ul_pacer_checked_under_stall``, ``ul_start_range_under_stall``, a
+       start whose range is longer than one cycle
+     - ``top_ul_stall_first_beats``, ``top_ul_stall_last_beats``,
+       ``top_ul_random_*``
    * - ``ul_comb_beat_after_reset``, ``ul_tready_stall``
      - ``top_ul_reset_both``, the tests with a stalled port
 

@@ -586,8 +586,9 @@ task t_ul_layers_change();
   expect_counter(C_UL_INCOMPLETE, 0);
 endtask
 
-// A time step with a frame on the stalled port and a symbol filling
-task t_ul_step_midframe();
+// A time step with a frame on the stalled port and a symbol filling. The
+// port stalls after ten beats of the first frame, or on its first beat.
+task t_ul_step_midframe(bit on_first = 0);
   tb_cfg c;
   tb_sym s, n2;
   int cs;
@@ -599,9 +600,15 @@ task t_ul_step_midframe();
   wait_cycle(cycle_at(s.w_ns) - 4);
   ul_describe_all(s, 4);
   comb_send(s, cycle_at(s.s_ns) + 8);
-  fork
-    ul_stall_first_frame(10);
-  join_none
+  if (on_first) begin
+    stall_on = 1;
+    stall_len = 1 << 20;
+    stall_times = 1;
+  end else begin
+    fork
+      ul_stall_first_frame(10);
+    join_none
+  end
   s = sym_after(s);
   wait_cycle(cycle_at(s.w_ns) - 4);
   ul_describe_all(s, 4);
@@ -612,7 +619,9 @@ task t_ul_step_midframe();
   wait_cycle(cs - 2);
   timeline_step(cs, n2.w_ns - HOLDOFF_NS - 2);
   wait_cycles(100);
+  if (on_first && stall_seen_cycle < 0) bench_error("the first beat was never held");
   tready_hold = 0;
+  stall_left = 0;
   s = n2;
   wait_cycle(cycle_at(s.w_ns) - 4);
   ul_describe_all(s, 4);
@@ -858,7 +867,9 @@ task t_ul_stall_on_beat(int on, int unsigned rate);
   tready_mode = TREADY_HIGH;
   bring_up(c);
   stall_on = on;
-  stall_len = on == 1 ? 200 : 90;
+  // stalls shorter than the bucket's refill, and frames of exactly 8 beats,
+  // so each start waits on the bucket and may fall inside a stall
+  stall_len = on == 1 ? 30 : 20;
   stall_times = 1000;
   s = sym(enable_q, enable_i);
   for (int n = 0; n < 2; n++) begin
@@ -1028,6 +1039,85 @@ task t_ul_counter_clear_at_take();
   ul_wait_done(s);
 endtask
 
+// The last beat of a frame waits on the stalled port while its context is
+// released by expiry or by an overrun. Its reads reached the banks long
+// before, so it must end good. The next section either started and is
+// killed, or never started and counts late or overrun.
+task t_ul_release_on_held_last_beat(bit by_overrun);
+  tb_cfg c;
+  tb_sym s [3];
+  int dropped;
+  c = ul_cfg(100, 4, 10000);
+  set_deadlines(c, by_overrun ? 30000 : 12000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s[0] = sym(enable_q, enable_i);
+  s[1] = sym_after(s[0]);
+  s[2] = sym_after(s[1]);
+  ul_describe(s[0], 0, 0, 0, 100);
+  ul_describe(s[0], 1, 0, 0, 100);
+  comb_send(s[0], cycle_at(s[0].s_ns) + 8);
+  if (by_overrun) begin
+    comb_send(s[1], cycle_at(s[1].s_ns) + 8);
+    comb_send(s[2], cycle_at(s[2].s_ns) + 8);
+  end
+  stall_on = 2;
+  stall_times = 1;
+  stall_len = by_overrun ? cycle_at(s[2].s_ns) - cycle_at(s[0].s_ns) : 3200;
+  ul_wait_done(by_overrun ? s[2] : s[0]);
+  if (stall_seen_cycle < 0) bench_error("the last beat was never held");
+  $display("INFO %s last beat held from cycle %0d for %0d cycles, frames%s", test_name,
+           stall_seen_cycle, stall_len, ul_order_of(s[0].label));
+  if (ul_frames_of(s[0].label) != 1 || tx_log.size() == 0 || tx_log[0].killed ||
+      tx_log[0].hdr.stream != 0)
+    bench_error("the frame whose last beat was held did not end good");
+  read_counters();
+  expect_counter(C_UL_PACKETS, 1);
+  dropped = ul_frames_of(s[0].label, 1);
+  if (by_overrun) begin
+    expect_counter(C_UL_OVERRUN, 1 - dropped);
+    expect_counter(C_UL_LATE, 0);
+  end else begin
+    expect_counter(C_UL_LATE, 1 - dropped);
+    expect_counter(C_UL_OVERRUN, 0);
+  end
+  expect_counter(C_UL_KILLED, dropped);
+endtask
+
+// A commit lowers PACER_RATE and the MTU while frames wait on a port that
+// is ready half the time
+task t_ul_pacer_commit_under_stall();
+  tb_cfg c, c2;
+  tb_sym s, first, last;
+  c = ul_cfg(48, 4, 10000);
+  set_deadlines(c, 30000);
+  c2 = c.copy();
+  c2.w[W_PACER_RATE] = 150;
+  c2.w[W_MTU] = 18 + 48 * 10;
+  tready_mode = TREADY_RANDOM;
+  tready_pct = 50;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  first = s;
+  fork
+    for (int n = 0; n < 8; n++) begin
+      wait_cycle(cycle_at(s.w_ns) - 4);
+      ul_describe_all(s, 4, 2);
+      comb_send(s, cycle_at(s.s_ns) + 8);
+      last = s;
+      s = sym_after(s);
+    end
+    begin
+      wait_cycle(cycle_at(first.s_ns + 3 * 10000) + 1300);
+      commit_ok(c2);
+    end
+  join
+  ul_wait_done(last);
+  read_counters();
+  expect_counter(C_UL_LATE, 0);
+  expect_counter(C_UL_KILLED, 0);
+endtask
+
 // Uplink tests
 task run_ul_test(string name);
   case (name)
@@ -1049,16 +1139,20 @@ task run_ul_test(string name);
     "top_ul_no_context": t_ul_no_context();
     "top_ul_layers_change": t_ul_layers_change();
     "top_ul_step_midframe": t_ul_step_midframe();
+    "top_ul_step_on_held_first_beat": t_ul_step_midframe(1);
     "top_ul_reset_both": t_ul_reset_both();
     "top_ul_full_after_last_column": t_ul_last_column();
     "top_ul_release_under_stalled_frame": t_ul_release_under_stalled_frame();
     "top_ul_random_1", "top_ul_random_2", "top_ul_random_3": t_ul_random();
     "top_ul_stall_deadline": t_ul_stall_deadline();
-    "top_ul_stall_first_beats": t_ul_stall_on_beat(1, 625);
+    "top_ul_stall_first_beats": t_ul_stall_on_beat(1, 100);
     "top_ul_stall_last_beats": t_ul_stall_on_beat(2, 120);
     "top_ul_reset_under_stall": t_ul_reset_under_stall();
     "top_ul_irq_bits": t_ul_irq_bits();
     "top_ul_counter_clear_at_take": t_ul_counter_clear_at_take();
+    "top_ul_expiry_on_held_last_beat": t_ul_release_on_held_last_beat(0);
+    "top_ul_overrun_on_held_last_beat": t_ul_release_on_held_last_beat(1);
+    "top_ul_pacer_commit_under_stall": t_ul_pacer_commit_under_stall();
     default: run_concurrent_test(name);
   endcase
 endtask
