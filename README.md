@@ -318,10 +318,13 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   one-PRB symbols with read ports that never stall and prefetch leads up to
   31 cycles. The UL buffer's element checker runs in simulation only
   (`doc/results.rst`, Formal proofs).
-- Under MAC backpressure the top-level model can only bound a UL packet's
-  start cycle, so its EDF and start-rule checks are exact only with
-  `m_axis_tready_i` high. The unit benches of the scheduler and the egress
-  were written by the RTL's authors.
+- Under MAC backpressure the specification fixes a UL packet's start cycle
+  only within a range, which the top-level model derives from the start
+  rules. EDF, the start rules and the pacer bucket are checked against every
+  start in that range, so they are exact only with `m_axis_tready_i` high.
+  The pacer check passes a start when some choice of earlier starts within
+  their ranges leaves the bucket enough. The unit benches of the scheduler
+  and the egress were written by the RTL's authors.
 - CI on two cores is inside the bound of 120 minutes but not well under 60.
   `.ci/run` on a clean clone of main at de0d035 (`env -i ... JOBS=2 taskset
   -c 0,1 bash .ci/run`, layout runs on the other six cores) took 78 min 1 s
