@@ -537,6 +537,10 @@ counterexamples.
        for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
        frames.
      - random UL traffic
+   * - ``top_ul_random_stall_1``, ``top_ul_random_stall_2``
+     - As ``top_ul_random_1``, and the port is also held on the first or
+       the last beat of every frame for a random 1 to 120 cycles.
+     - random UL traffic under backpressure
    * - ``top_ul_stall_deadline``
      - The port stalls from beat 10 of the first frame until 5,000 ns past
        the deadline of the second class. No packet may start while more

@@ -770,8 +770,15 @@ task t_ul_random();
     tready_mode = TREADY_RANDOM;
     tready_pct  = $urandom_range(30, 95);
   end
-  $display("INFO %s carrier %0d PRBs, %0d layers, MTU %0d, pacer %0d, tready %s %0d", test_name,
-           prbs, layers, c.mtu(), c.w[W_PACER_RATE], tready_mode.name(), tready_pct);
+  // the stall variant also holds the port on the first or last beat of every frame
+  if (test_name.substr(0, 18) == "top_ul_random_stall") begin
+    stall_on = $urandom_range(1, 2);
+    stall_len = $urandom_range(1, 120);
+    stall_times = 1 << 30;
+  end
+  $display("INFO %s carrier %0d PRBs, %0d layers, MTU %0d, pacer %0d, tready %s %0d, stall on %0d for %0d",
+           test_name, prbs, layers, c.mtu(), c.w[W_PACER_RATE], tready_mode.name(), tready_pct,
+           stall_on, stall_len);
   bring_up(c);
   s = sym(enable_q, enable_i);
   for (int n = 0; n < 14; n++) begin
@@ -821,6 +828,7 @@ task t_ul_random();
   ul_wait_done(last);
   tready_hold = 0;
   tready_mode = TREADY_HIGH;
+  stall_times = 0;
   wait_cycles(2000);
   read_counters();
 endtask
@@ -1144,6 +1152,7 @@ task run_ul_test(string name);
     "top_ul_full_after_last_column": t_ul_last_column();
     "top_ul_release_under_stalled_frame": t_ul_release_under_stalled_frame();
     "top_ul_random_1", "top_ul_random_2", "top_ul_random_3": t_ul_random();
+    "top_ul_random_stall_1", "top_ul_random_stall_2": t_ul_random();
     "top_ul_stall_deadline": t_ul_stall_deadline();
     "top_ul_stall_first_beats": t_ul_stall_on_beat(1, 100);
     "top_ul_stall_last_beats": t_ul_stall_on_beat(2, 120);
