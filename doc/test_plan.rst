@@ -870,6 +870,15 @@ ones also check the counts they mean to cause.
 Both drain times equal those of the specified bucket run alone, cycle by
 cycle and apart from the design, which each of the two tests also prints.
 
+With the start ranges and the bucket check above, ``make test-top`` passed
+all 103 tests and the cover points. Over the whole list the model checked
+the bucket at 2,952 starts, 1,401 of them with a range longer than one
+cycle. We also ran a copy of the bench whose model takes three quarters of
+``PACER_RATE``. It failed ``top_ul_stall_first_beats``,
+``top_ul_stall_last_beats`` and ``top_ul_pacer_commit_under_stall`` on the
+bucket check, so the check can fail under backpressure. The copy is not
+part of the repository.
+
 Cover points
 ------------
 
