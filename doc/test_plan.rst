@@ -49,8 +49,9 @@ Testbench
        them.
    * - MAC transmit sink
      - Drives ``m_axis_tready_i`` high in every cycle, at random per beat, or
-       in bursts with low stretches of 50 to 500 cycles, and a test can hold
-       it low. It checks the AXI4-Stream rules (a beat offered is held with
+       in bursts with low stretches of 50 to 500 cycles. A test can hold it
+       low until a given cycle, or for a given number of cycles from the
+       first or the last beat of a frame. It checks the AXI4-Stream rules (a beat offered is held with
        its data, ``tkeep``, ``tlast`` and ``tuser`` until taken), logs every
        frame with the cycle its first beat was offered and the cycle its last
        beat was taken, and runs the pacer window check below.
@@ -730,9 +731,9 @@ master, the bench fails the test if the request misses it.
      - test
      - note
    * - APB write clears a counter in the cycle it counts
-     - ``top_counter_clear_same_cycle``
-     - ``DL_UNDERRUN``, the one counter whose counting cycle the
-       specification gives
+     - ``top_counter_clear_same_cycle``, ``top_ul_counter_clear_at_take``
+     - ``DL_UNDERRUN``, and ``UL_PACKETS``, which counts in the cycle a
+       frame's last beat is taken
    * - commit while a check runs, or while a checked set waits
      - ``top_busy_writes``
      - the check alone takes about 200 cycles with the schedule stopped,
