@@ -285,7 +285,8 @@ The APB4 port is the scheduler's: ``psel_i``, ``penable_i``, ``pwrite_i``,
 every cycle outside reset, so an access completes in its access cycle, the
 cycle with ``psel_i`` and ``penable_i`` high. A write takes effect at the
 end of its access cycle ``w``, and the register reads the new value from
-``w + 1``.
+``w + 1``. A read of ``STATUS`` shows the core's state in its access cycle,
+so a read in a step cycle shows the new epoch.
 
 The PHC
 -------
@@ -554,7 +555,8 @@ The Delay_Req timer starts when the first Sync is taken while
 due every ``DREQ_INTERVAL`` cycles, the first ``DREQ_INTERVAL`` cycles after
 that Sync. Clearing ``DREQ_EN`` stops the timer, and setting it again waits
 for the next Sync taken. Sequence numbers start at 0 after reset and rise by
-one per Delay_Req. ``DREQ_INTERVAL`` must exceed the longest egress frame in
+one per Delay_Req that falls due, so the number of a Delay_Req replaced
+before it left is missing on the wire. ``DREQ_INTERVAL`` must exceed the longest egress frame in
 beats plus 4, because a due Delay_Req replaces one that has not left yet.
 
 When a Delay_Req is due it becomes the outstanding exchange. If another was
@@ -595,7 +597,10 @@ been taken since, the exchange raises one Sync timeout, counted in
 ``SYNC_TIMEOUT``. The timer runs from the first Sync taken and only when
 ``SYNC_TIMEOUT`` is not 0. A Sync taken in the cycle the timeout would fire
 prevents it. A timeout also ends a wait for a Follow_Up, and the held Sync is
-discarded and counted in ``SYNC_DISCARDED``.
+discarded and counted in ``SYNC_DISCARDED``. The timer compares the cycles
+since the last Sync with the register as it reads in each cycle, so a
+``SYNC_TIMEOUT`` written below the cycles already passed fires in the first
+cycle that reads the new value.
 
 Samples
 ~~~~~~~
@@ -1098,7 +1103,8 @@ A ``CMD`` write in access cycle ``w`` acts in cycle ``w + 1``:
   offset was formed) and, when one was formed, the offset, an sm sets
   ``t3``, ``t4``, sm (0 when far), SM_FAR and the path delay, and both set
   the rate. The copied registers keep their values until the
-  next SAMPLE command.
+  next SAMPLE command. A sample is finished in the cycle that sets
+  ``IRQ_STATUS.NEW_SAMPLE``, and a SAMPLE acting in that cycle copies it.
 
 Interrupts
 ~~~~~~~~~~
