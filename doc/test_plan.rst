@@ -538,9 +538,10 @@ counterexamples.
        for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
        frames.
      - random UL traffic
-   * - ``top_ul_random_stall_1``, ``top_ul_random_stall_2``
+   * - ``top_ul_random_stall_1`` to ``top_ul_random_stall_3``
      - As ``top_ul_random_1``, and the port is also held on the first or
-       the last beat of every frame for a random 1 to 120 cycles.
+       the last beat of every frame for a random 1 to 120 cycles. The third
+       runs seed 8093, which fails (see below).
      - random UL traffic under backpressure
    * - ``top_ul_stall_deadline``
      - The port stalls from beat 10 of the first frame until 5,000 ns past
@@ -865,6 +866,12 @@ ones also check the counts they mean to cause.
    * - ``top_ul_full_mtu1500``
      - passes, 160 packets drained in 5,618 cycles (``FIGURE
        ul_drain_mtu1500``), target 5,677
+   * - ``top_ul_random_stall_3``
+     - fails: after an overrun during a long stall, ``UL_LATE`` reads 14
+       against 11 to 13 and ``UL_OVERRUN`` 1 against 2 to 4, so one section
+       the model takes as still able to finish at the overrun was counted
+       late. Whether the design or the model is wrong is not yet decided.
+       Listed in ``dv/known_failures.txt``
    * - every other ``top_ul_*`` test above
      - passes
 

@@ -1152,7 +1152,7 @@ task run_ul_test(string name);
     "top_ul_full_after_last_column": t_ul_last_column();
     "top_ul_release_under_stalled_frame": t_ul_release_under_stalled_frame();
     "top_ul_random_1", "top_ul_random_2", "top_ul_random_3": t_ul_random();
-    "top_ul_random_stall_1", "top_ul_random_stall_2": t_ul_random();
+    "top_ul_random_stall_1", "top_ul_random_stall_2", "top_ul_random_stall_3": t_ul_random();
     "top_ul_stall_deadline": t_ul_stall_deadline();
     "top_ul_stall_first_beats": t_ul_stall_on_beat(1, 100);
     "top_ul_stall_last_beats": t_ul_stall_on_beat(2, 120);
