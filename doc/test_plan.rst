@@ -541,7 +541,8 @@ counterexamples.
    * - ``top_ul_random_stall_1`` to ``top_ul_random_stall_3``
      - As ``top_ul_random_1``, and the port is also held on the first or
        the last beat of every frame for a random 1 to 120 cycles. The third
-       runs seed 8093, which fails (see below).
+       runs seed 8093, in which a section is dropped as late in the cycle
+       after an overrun's first beat (see below).
      - random UL traffic under backpressure
    * - ``top_ul_stall_deadline``
      - The port stalls from beat 10 of the first frame until 5,000 ns past
@@ -867,11 +868,12 @@ ones also check the counts they mean to cause.
      - passes, 160 packets drained in 5,618 cycles (``FIGURE
        ul_drain_mtu1500``), target 5,677
    * - ``top_ul_random_stall_3``
-     - fails: after an overrun during a long stall, ``UL_LATE`` reads 14
-       against 11 to 13 and ``UL_OVERRUN`` 1 against 2 to 4, so one section
-       the model takes as still able to finish at the overrun was counted
-       late. Whether the design or the model is wrong is not yet decided.
-       Listed in ``dv/known_failures.txt``
+     - passes. An overrun's first beat in cycle ``b`` frees the older
+       context in ``b + 1``, and the scheduler dropped one of its sections as
+       late in ``b + 1``, when its deadline fit failed in that very cycle.
+       The model had taken the fit at ``b`` and so expected that section in
+       ``UL_OVERRUN``. It now takes the fit at ``b + 1``, as the
+       specification's free cycle gives.
    * - every other ``top_ul_*`` test above
      - passes
 

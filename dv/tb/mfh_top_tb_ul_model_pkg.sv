@@ -401,8 +401,10 @@ package mfh_top_tb_ul_model_pkg;
         u.idx = idx;
         u.lo = lo;
         u.hi = hi;
+        // An overrun frees the context in the cycle after the first beat, and
+        // the scheduler may still drop a section as late in that cycle
         u.maybe_late = idx == C_UL_OVERRUN && x.state == CTX_PENDING &&
-            !fits(x, e, dl.block_time(c), cfg);
+            !fits(x, e, dl.block_time(c + 1), cfg);
         x.sec[e] = (idx == C_UL_LATE) ? SEC_LATE : SEC_OVERRUN;
         if (defer) unsettled.push_back(u);
         else count_section(u);

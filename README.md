@@ -318,10 +318,6 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   one-PRB symbols with read ports that never stall and prefetch leads up to
   31 cycles. The UL buffer's element checker runs in simulation only
   (`doc/results.rst`, Formal proofs).
-- `top_ul_random_stall_3` fails. After an overrun during a long stall of
-  the MAC, one section is counted in `UL_LATE` where the model expects
-  `UL_OVERRUN`. Whether the scheduler or the model is at fault is not yet
-  decided (`dv/known_failures.txt`).
 - Under MAC backpressure the specification fixes a UL packet's start cycle
   only within a range, which the top-level model derives from the start
   rules. EDF, the start rules and the pacer bucket are checked against every
