@@ -49,8 +49,9 @@ Testbench
        them.
    * - MAC transmit sink
      - Drives ``m_axis_tready_i`` high in every cycle, at random per beat, or
-       in bursts with low stretches of 50 to 500 cycles, and a test can hold
-       it low. It checks the AXI4-Stream rules (a beat offered is held with
+       in bursts with low stretches of 50 to 500 cycles. A test can hold it
+       low until a given cycle, or for a given number of cycles from the
+       first or the last beat of a frame. It checks the AXI4-Stream rules (a beat offered is held with
        its data, ``tkeep``, ``tlast`` and ``tuser`` until taken), logs every
        frame with the cycle its first beat was offered and the cycle its last
        beat was taken, and runs the pacer window check below.
@@ -118,12 +119,16 @@ Every frame on the transmit port is checked against the model:
   ``tuser``,
 - the start rules: a packet starts after its symbol completed and no earlier
   than ``S(n) + UL_TX_OPEN``, can finish by its deadline, and does not start
-  after the cycle its context is freed. The start cycle is the first offer minus 8,
-  as the specification gives it with ``m_axis_tready_i`` high. A stalled
-  port holds frames that have already started, so a start ``t`` earlier than
-  that is allowed when the port stalled in some cycle between ``t`` and the
-  offer and the extra delay is at most twice those stalled cycles plus 8.
-  Every rule is checked for all starts in that range,
+  after the cycle its context is freed. The model takes the range of
+  possible start cycles from the specification alone. The latest is the
+  first offer minus 8. An earlier start ``t`` needs ``m_axis_tready_i`` low
+  in some cycle from ``t`` to ``t + 7``, because the offer is exactly
+  8 cycles after the start when it is high. No start comes while more than
+  8 beats of earlier frames wait to be taken, before the previous packet's
+  start plus its beats less one (one read per beat, and a killed frame
+  reads nothing more), before the symbol completed or before
+  ``S(n) + UL_TX_OPEN``. A frame whose range is empty is an error, and every
+  rule is checked for all starts in the range,
 - earliest deadline first. A frame is an error when another class with an
   earlier deadline (ties to the older symbol, then the lower stream) had
   been eligible for 16 cycles before the earliest possible start and still
@@ -141,10 +146,13 @@ Every frame on the transmit port is checked against the model:
   each payload beat either its own data or zero, with the header intact. A
   frame whose context was freed before it could have started must not end
   as a good frame,
-- the pacer bucket: from reset, and again after an idle gap that fills it,
-  the model follows the bucket through every start it knows to the cycle and
-  requires ``b(t) + PACER_RATE`` to hold the packet's charge in its start
-  cycle ``t``,
+- the pacer bucket at every start: for each cycle of a packet's start range
+  the model keeps the most the bucket can hold after a start in that cycle,
+  over every choice of earlier starts within their ranges, from an empty
+  bucket at reset. A packet is an error when ``b(t) + PACER_RATE`` holds
+  its charge in no cycle ``t`` of its range. With ``m_axis_tready_i`` high
+  every range is one cycle and the bucket is followed exactly. Within 64
+  cycles of a newly active set the bucket is taken as full,
 - the UL counters: ``UL_INCOMPLETE``, ``UL_LATE``, ``UL_OVERRUN``,
   ``UL_PACKETS``, ``UL_BYTES`` and ``UL_KILLED``. A section that is pending
   when an overrun drops its symbol, but could no longer finish by its
@@ -530,6 +538,55 @@ counterexamples.
        for 1,500 to 5,000 cycles, which brings overruns, expiries and killed
        frames.
      - random UL traffic
+   * - ``top_ul_random_stall_1`` to ``top_ul_random_stall_3``
+     - As ``top_ul_random_1``, and the port is also held on the first or
+       the last beat of every frame for a random 1 to 120 cycles. The third
+       runs seed 8093, in which a section is dropped as late in the cycle
+       after an overrun's first beat (see below).
+     - random UL traffic under backpressure
+   * - ``top_ul_stall_deadline``
+     - The port stalls from beat 10 of the first frame until 5,000 ns past
+       the deadline of the second class. No packet may start while more
+       than 8 beats of earlier frames wait, so the second class starts too
+       late and counts in ``UL_LATE``, and the later classes are sent.
+     - start rules under backpressure
+   * - ``top_ul_stall_first_beats``, ``top_ul_stall_last_beats``
+     - Two symbols of eight split sections in 8-beat packets, the port
+       stalled for 30 cycles on the first beat or for 20 cycles on the last
+       beat of every frame, with ``PACER_RATE`` 100 and 120. The stalls are
+       shorter than the bucket's refill, so every start waits on the pacer.
+       All 48 packets must leave good.
+     - pacer and start rules under backpressure
+   * - ``top_ul_reset_under_stall``
+     - Reset while the first frame of a symbol waits on the held port and
+       seven sections are pending, then a new symbol after bring-up. Every
+       stream's sequence restarts at 0 and the bucket starts empty.
+     - reset in mid-traffic
+   * - ``top_ul_expiry_on_held_last_beat``, ``top_ul_overrun_on_held_last_beat``
+     - The last beat of a frame waits on the stalled port while its
+       context expires or its slot is taken by an overrun. Its reads have
+       reached the banks, so it must end good. The next section's frame is
+       either killed or never started, in which case it counts in
+       ``UL_LATE`` or ``UL_OVERRUN``.
+     - frame kill rule
+   * - ``top_ul_step_on_held_first_beat``
+     - As ``top_ul_step_midframe``, with the port stalled on the first beat
+       of the first frame. The frame must end killed with its header intact.
+     - time step under backpressure
+   * - ``top_ul_pacer_commit_under_stall``
+     - A commit lowers ``PACER_RATE`` from 625 to 150 and the MTU to 10
+       PRBs a packet while frames wait on a port that is ready half the time.
+     - configuration change under backpressure
+   * - ``top_ul_irq_bits``
+     - A short symbol, an expiry with a section unsent and an overrun each
+       set their own ``IRQ_STATUS`` bit and no other, ``irq_o`` follows
+       ``IRQ_ENABLE``, and a write of 1 clears each bit.
+     - UL interrupts
+   * - ``top_ul_counter_clear_at_take``
+     - A held port is released in a known cycle so that a frame's last beat
+       is taken in cycle ``X``. A clearing write of ``UL_PACKETS`` in ``X - 2``
+       to ``X`` must leave it at 1, and one in ``X + 1`` or ``X + 2`` at 0.
+     - concurrent requests, counters
    * - ``top_counter_clear_same_cycle``
      - Packet tails held past the prefetch make underruns of the prefetch
        cycle ``X``. Clearing writes to ``DL_UNDERRUN`` land in ``X + 1``,
@@ -676,9 +733,9 @@ master, the bench fails the test if the request misses it.
      - test
      - note
    * - APB write clears a counter in the cycle it counts
-     - ``top_counter_clear_same_cycle``
-     - ``DL_UNDERRUN``, the one counter whose counting cycle the
-       specification gives
+     - ``top_counter_clear_same_cycle``, ``top_ul_counter_clear_at_take``
+     - ``DL_UNDERRUN``, and ``UL_PACKETS``, which counts in the cycle a
+       frame's last beat is taken
    * - commit while a check runs, or while a checked set waits
      - ``top_busy_writes``
      - the check alone takes about 200 cycles with the schedule stopped,
@@ -810,11 +867,27 @@ ones also check the counts they mean to cause.
    * - ``top_ul_full_mtu1500``
      - passes, 160 packets drained in 5,618 cycles (``FIGURE
        ul_drain_mtu1500``), target 5,677
+   * - ``top_ul_random_stall_3``
+     - passes. An overrun's first beat in cycle ``b`` frees the older
+       context in ``b + 1``, and the scheduler dropped one of its sections as
+       late in ``b + 1``, when its deadline fit failed in that very cycle.
+       The model had taken the fit at ``b`` and so expected that section in
+       ``UL_OVERRUN``. It now takes the fit at ``b + 1``, as the
+       specification's free cycle gives.
    * - every other ``top_ul_*`` test above
      - passes
 
 Both drain times equal those of the specified bucket run alone, cycle by
 cycle and apart from the design, which each of the two tests also prints.
+
+With the start ranges and the bucket check above, ``make test-top`` passed
+all 103 tests and the cover points. Over the whole list the model checked
+the bucket at 2,952 starts, 1,401 of them with a range longer than one
+cycle. We also ran a copy of the bench whose model takes three quarters of
+``PACER_RATE``. It failed ``top_ul_stall_first_beats``,
+``top_ul_stall_last_beats`` and ``top_ul_pacer_commit_under_stall`` on the
+bucket check, so the check can fail under backpressure. The copy is not
+part of the repository.
 
 Cover points
 ------------
@@ -897,6 +970,10 @@ points that no test hit.
      - ``top_ul_descriptor_at_free``, ``top_ul_descriptor_at_step``
    * - ``ul_pacer_checked``, a start checked against the model's bucket
      - the UL tests with ``m_axis_tready_i`` high
+   * - ``ul_pacer_checked_under_stall``, ``ul_start_range_under_stall``, a
+       start whose range is longer than one cycle
+     - ``top_ul_stall_first_beats``, ``top_ul_stall_last_beats``,
+       ``top_ul_random_*``
    * - ``ul_comb_beat_after_reset``, ``ul_tready_stall``
      - ``top_ul_reset_both``, the tests with a stalled port
 
