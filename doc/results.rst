@@ -843,6 +843,11 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 155.6
      - 153.7 / 163.1 / 171.3
      - 5% of 971
+   * - ``u_sect_table``
+     - ``dl_ctx_o[0]``
+     - 226.1
+     - 216.8 / 229.8 / 237.6
+     - 12% of 3,834
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -859,9 +864,9 @@ LATENCY_STAGE=4_cts``) and are marked so.
      -
      -
 
-In the pacer, the play-out, the egress and the two units read after clock
-tree synthesis the reference flop is an ordinary leaf, within 4 ps of the
-median. In the UL contexts it is among the last 5% of the leaves, 10.0 ps
+In the pacer, the play-out, the egress, the section table and the two units
+read after clock tree synthesis the reference flop is an ordinary leaf,
+within 4 ps of the median. In the UL contexts it is among the last 5% of the leaves, 10.0 ps
 after the median, and in the configuration check among the first 5%, 7.5 ps
 before it. Their trees are balanced to 21.5 ps and 17.6 ps from the first
 leaf to the last, so the port delays are referred to a clock within 19 ps
@@ -963,6 +968,16 @@ RTL has not changed since its run.
      - +50.9 / +9.7
      - 0
      - 0
+   * - ``u_sect_table``
+     - ebf4c0a
+     - 25,384
+     - 1
+     - 9,249.4
+     - 40.7
+     - +570.7 / +1,367.2
+     - +56.3 / +15.1
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -1013,10 +1028,6 @@ and is not a release figure, which comes from the routed design.
        these figures were written. Global placement took 24 minutes of
        routability iterations, with the ports on adjacent tracks
      - +13.5 / +19.6 ps at global route, no hold buffers
-   * - ``u_sect_table``
-     - 35e8798
-     - global route, running when these figures were written
-     - +590.6 / +16.4 ps after clock tree synthesis, no hold buffers
    * - ``u_ul_sched``
      -
      - not run
