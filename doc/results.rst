@@ -1023,11 +1023,14 @@ and is not a release figure, which comes from the routed design.
        minutes, 11.9 GB)
      - +526.3 / +5.9 ps
    * - ``u_regs``
-     - 35e8798
-     - detailed route, at 20% of its first pass with no violation when
-       these figures were written. Global placement took 24 minutes of
-       routability iterations, with the ports on adjacent tracks
-     - +13.5 / +19.6 ps at global route, no hold buffers
+     - 35e8798, then ebf4c0a
+     - at 35e8798 detailed route, stopped at 20% of its first pass with no
+       violation for machine time; global placement took 24 minutes of
+       routability iterations, with the ports on adjacent tracks. At
+       ebf4c0a detailed route ended with no violation after about two
+       hours, and the results were lost when the machine was restarted
+       before the final timing report
+     - +13.5 / +19.6 ps at global route at 35e8798, no hold buffers
    * - ``u_ul_sched``
      -
      - not run
