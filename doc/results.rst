@@ -2519,3 +2519,13 @@ CPU-s here, 26.8 there), so the CPU seconds of one bench run vary by up to 40%
 with the load of the machine. ``make mutants`` took 326 CPU-s less. The rows
 that end in an eqy proof and the rebuild of a unit bench in every killed row
 are most of what is left.
+
+After 35 top-level tests were added (13 of the scheduler, 22 of the
+time-sync core), ``.ci/run`` passed on a clean clone of b17d207 with an
+empty HOME and ``JOBS=8``, with two layout runs on six of the eight cores
+(load average about 30 at the end). It took 1,459 s (24 min 19 s) and
+6,283 CPU-s: ``make test`` 602 s and 2,191 CPU-s (442 passed, 0 failed),
+``make mutants`` 833 s and 3,417 CPU-s (49 killed, 9 proved equivalent, 2
+waived), ``make formal`` 1,096 s and 651 CPU-s (20 passed), coverage 99.6%
+of 3,471 lines, 98.5% of 960 branches and 111 of 111 cover points. It was
+not run on two cores again.

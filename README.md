@@ -16,9 +16,9 @@ count and symbol timing are chosen at run time through APB registers.
 
 This is release 1.0. Every feature below is built and runs at the top level,
 every acceptance figure of the specification is measured by the make target
-named beside it, and one top-level test fails. The layout of the block on
-ASAP7 has not been completed. The known issues below describe both, the
-layout with the best figures reached.
+named beside it, and every test passes. The layout of the block on ASAP7
+has not been completed. The known issues below describe it with the best
+figures reached.
 
 ```
             +-----------+   row writes   +--------+  column reads  +---------+
@@ -208,8 +208,8 @@ Debian packages it needs.
 | first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| unit and top-level tests | all pass | 407 passed, 0 failed, both blocks (`.ci/run` at 77be732) | make test |
-| top-level tests of the scheduler with the cover-point result | all pass | 92 passed, 0 failed, every cover point hit | make test-top |
+| unit and top-level tests | all pass | 442 passed, 0 failed, both blocks (`.ci/run` at b17d207) | make test |
+| top-level tests of the scheduler with the cover-point result | all pass | 105 passed, 0 failed, every cover point hit | make test-top |
 | rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
@@ -221,9 +221,9 @@ Debian packages it needs.
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
-| lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 109 of 109 cover points | make coverage |
-| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), every row run on this RTL (`.ci/run` at 77be732) | make mutants |
-| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 32 min 44 s and 10,716 CPU-s on 8 cores at 77be732, with two layout runs on six of them; passed in 74 min 25 s and 7,752 CPU-s on 2 cores at 8844c00 (`JOBS=2 nice -n 5 taskset -c 0,1`, see known issues) | .ci/run |
+| lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 111 of 111 cover points | make coverage |
+| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), every row run on this RTL (`.ci/run` at b17d207) | make mutants |
+| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 24 min 19 s and 6,283 CPU-s on 8 cores at b17d207, with two layout runs on six of them; passed in 74 min 25 s and 7,752 CPU-s on 2 cores at 8844c00, before 35 of the tests were added (`JOBS=2 nice -n 5 taskset -c 0,1`, see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -262,7 +262,7 @@ synth-units`).
 | a TX report and a Delay_Resp taken only for the outstanding Delay_Req | proved | proved, unbounded (k-induction, depth 2) | make formal-ts-proto |
 | servo integral and rate within their clamps | proved | proved, unbounded (induction), RATE_LIMIT held constant | make formal-ts-servo |
 | PTP exchange model: no sample from two exchanges, always back to waiting | no error | no error, 479,544 states | make model |
-| planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, every row run on this RTL (`.ci/run` at 77be732) | make mutants |
+| planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, every row run on this RTL (`.ci/run` at b17d207) | make mutants |
 
 `make pnr` lays the core out unit by unit as well, from the same config and
 SDC, because it has 72,004 cells. Its six units are the layout units
@@ -335,23 +335,15 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   in 74 min 25 s and 7,752 CPU-s: `make test` 2,021 s and 2,646 CPU-s (407
   passed, 0 failed), `make mutants` 2,393 s and 4,120 CPU-s (60 rows: 49
   killed, 9 proved equivalent, 2 waived), `make formal` beside them 1,195 s
-  and 957 CPU-s (20 passed), and lint, elab and coverage 50 s together. At
-  de0d035 the same run took 78 min 1 s and 8,584 CPU-s. The rows that end in
-  an eqy proof and the rebuild of a unit bench in every killed row are most
-  of what is left, because the compiler cache cannot reuse model files once
-  a generated header changes.
-- The run at de0d035 failed in `make mutants`: `dv/mutants/run.py` stopped
-  with an error in row m66, when the per-test runner removed a result file copied
-  from `make test` while the runner read it. 54 rows were reported (43
-  killed, 9 proved equivalent, 2 waived), and the rows of `test-ts` (m66,
-  m68, m70) and m67, m69 and m71 were not reported. The runner now leaves
-  those files out of the copy and skips a file that is removed while it
-  reads. With that fix `.ci/run` passed on a clean clone at 77be732 with an
-  empty HOME on 8 cores, six of which it shared with two layout runs (load
-  average about 20): 32 min 44 s and 10,716 CPU-s, `make test` 936 s and
-  4,073 CPU-s (407 passed, 0 failed), `make mutants` 981 s and 5,534 CPU-s
-  (60 rows: 49 killed, 9 proved equivalent, 2 waived), `make formal`
-  1,561 s and 1,077 CPU-s (20 passed). It was not run on 2 cores again.
+  and 957 CPU-s (20 passed), and lint, elab and coverage 50 s together. The
+  rows that end in an eqy proof and the rebuild of a unit bench in every
+  killed row are most of what is left, because the compiler cache cannot
+  reuse model files once a generated header changes. 35 top-level tests
+  were added after that run and it was not repeated on two cores. On 8
+  cores, six of them shared with two layout runs, `.ci/run` passed at
+  b17d207 in 24 min 19 s and 6,283 CPU-s (`make test` 602 s and 2,191 CPU-s
+  with 442 passed, `make mutants` 833 s and 3,417 CPU-s, `make formal`
+  1,096 s and 651 CPU-s).
 - The eqy proofs of equivalent mutants are bounded at depth 2 from reset.
   The sat strategy at that depth passed planted faults on registers without
   reset in the ingress and the UL contexts, so m50, m52 and m53 now use the
