@@ -848,6 +848,11 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 226.1
      - 216.8 / 229.8 / 237.6
      - 12% of 3,834
+   * - ``u_ul_sched``
+     - ``desc_rd_ctx_o[0]``
+     - 231.2
+     - 212.8 / 224.4 / 233.0
+     - 98% of 2,420
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -866,11 +871,12 @@ LATENCY_STAGE=4_cts``) and are marked so.
 
 In the pacer, the play-out, the egress, the section table and the two units
 read after clock tree synthesis the reference flop is an ordinary leaf,
-within 4 ps of the median. In the UL contexts it is among the last 5% of the leaves, 10.0 ps
-after the median, and in the configuration check among the first 5%, 7.5 ps
-before it. Their trees are balanced to 21.5 ps and 17.6 ps from the first
-leaf to the last, so the port delays are referred to a clock within 19 ps
-of every flop of the unit, against 50 ps of uncertainty on every path, and
+within 4 ps of the median. In the UL contexts it is among the last 5% of the
+leaves, 10.0 ps after the median, in the UL scheduler among the last 2%, 6.8
+ps after it, and in the configuration check among the first 5%, 7.5 ps
+before it. Their trees are balanced to 21.5 ps, 20.2 ps and 17.6 ps from the
+first leaf to the last, so the port delays are referred to a clock within 19
+ps of every flop of the unit, against 50 ps of uncertainty on every path, and
 the references were kept. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
@@ -894,6 +900,12 @@ referred to the unit's own clock (``make pnr-<instance>``, figures as
 again on the current RTL, with the hold uncertainty of 20 ps described below,
 and the play-out gave the same figures as its run at eee0766. The ingress's
 RTL has not changed since its run.
+
+The UL scheduler finished in its first run, at b17d207. Clock tree synthesis
+found no hold violation, global route left +459.4 ps setup and +7.5 ps hold
+with no hold buffers and no overflow, and detailed route took 54 minutes and
+seven iterations (11,833 violations after the first, none after the last)
+at a peak of 11.5 GB, beside the registers' run.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
@@ -978,6 +990,16 @@ RTL has not changed since its run.
      - +56.3 / +15.1
      - 0
      - 0
+   * - ``u_ul_sched``
+     - b17d207
+     - 36,393
+     - 0
+     - 10,366.7
+     - 40.9
+     - +500.5 / +1,363.3
+     - +44.2 / +6.5
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -1031,10 +1053,6 @@ and is not a release figure, which comes from the routed design.
        hours, and the results were lost when the machine was restarted
        before the final timing report
      - +13.5 / +19.6 ps at global route at 35e8798, no hold buffers
-   * - ``u_ul_sched``
-     -
-     - not run
-     -
 
 With the port delays referred to its own flops, the uplink buffer's hold
 before repair at clock tree synthesis was -129.3 ps on 1,047 endpoints, all
