@@ -864,10 +864,10 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 659.4 / 845.2 / 1,110.1
      - 59% of 5,214
    * - ``u_ingress``
-     - not measured, its routed result was not kept
-     -
-     -
-     -
+     - ``beat[0]``
+     - 176.5
+     - 171.2 / 188.8 / 202.0
+     - 10% of 4,499
 
 In the pacer, the play-out, the egress, the section table and the two units
 read after clock tree synthesis the reference flop is an ordinary leaf,
@@ -877,7 +877,9 @@ ps after it, and in the configuration check among the first 5%, 7.5 ps
 before it. Their trees are balanced to 21.5 ps, 20.2 ps and 17.6 ps from the
 first leaf to the last, so the port delays are referred to a clock within 19
 ps of every flop of the unit, against 50 ps of uncertainty on every path, and
-the references were kept. In the uplink buffer the smallest and the largest latency are both
+the references were kept. In the ingress the reference is among the first
+10% of the leaves, 12.3 ps before the median, in a tree spread over 30.8 ps,
+so it is within 25.5 ps of every flop of the unit, and it was kept as well. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -899,7 +901,8 @@ referred to the unit's own clock (``make pnr-<instance>``, figures as
 ``make pnr-table`` prints them). The pacer and the play-out were laid out
 again on the current RTL, with the hold uncertainty of 20 ps described below,
 and the play-out gave the same figures as its run at eee0766. The ingress's
-RTL has not changed since its run.
+RTL has not changed since its run. It was laid out again at b17d207 for its
+reference latency and gave the same figures.
 
 The UL scheduler finished in its first run, at b17d207. Clock tree synthesis
 found no hold violation, global route left +459.4 ps setup and +7.5 ps hold
@@ -931,7 +934,7 @@ at a peak of 11.5 GB, beside the registers' run.
      - 0
      - 0
    * - ``u_ingress``
-     - 8c5de50
+     - 8c5de50, again at b17d207
      - 12,541
      - 0
      - 5,437.1
