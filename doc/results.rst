@@ -1156,9 +1156,53 @@ core of the cells' area over the utilization, the merge's ports would take
 at 40% (54% to 66%). These are estimates from the cell area, because no unit
 of the core has been placed.
 
-No unit of the core has been laid out. The machine's layout runs were taken
-by the scheduler's units, so ``make pnr-ts_<instance>`` has not been run,
-and the core's timing is known only from ``make synth-ts``.
+The units below have finished (``make pnr-ts_<instance>``, figures as ``make
+pnr-table`` prints them), each with no router DRC violation, no unrouted net
+and no negative setup or hold slack at WC and BC. The units not listed have
+not been laid out, because the machine's layout runs went to the scheduler's
+units first, and the core's timing is otherwise known only from ``make
+synth-ts``.
+
+.. list-table:: Finished layouts of the time-sync core
+   :header-rows: 1
+
+   * - instance
+     - commit
+     - cells
+     - macros
+     - core (um2)
+     - util (%)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - unrouted
+   * - ``ts_u_proto``
+     - b17d207
+     - 7,952
+     - 0
+     - 3,341.6
+     - 43.9
+     - +971.7 / +1,091.5
+     - +38.7 / +7.6
+     - 0
+     - 0
+
+.. list-table:: Clock latency at WC of the port reference flop, time-sync core
+   :header-rows: 1
+
+   * - instance
+     - reference flop
+     - reference (ps)
+     - smallest / median / largest (ps)
+     - registers clocked earlier
+   * - ``ts_u_proto``
+     - ``await_follow_up_o``
+     - 164.5
+     - 157.9 / 164.3 / 167.9
+     - 53% of 2,389
+
+In the exchange the reference flop is an ordinary leaf, 0.2 ps after the
+median of a tree spread over 10.0 ps.
 
 ``make synth-ts-paths`` runs the check of Paths between units on the core,
 with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. Its
