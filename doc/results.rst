@@ -2592,5 +2592,16 @@ empty HOME and ``JOBS=8``, with two layout runs on six of the eight cores
 6,283 CPU-s: ``make test`` 602 s and 2,191 CPU-s (442 passed, 0 failed),
 ``make mutants`` 833 s and 3,417 CPU-s (49 killed, 9 proved equivalent, 2
 waived), ``make formal`` 1,096 s and 651 CPU-s (20 passed), coverage 99.6%
-of 3,471 lines, 98.5% of 960 branches and 111 of 111 cover points. It was
-not run on two cores again.
+of 3,471 lines, 98.5% of 960 branches and 111 of 111 cover points.
+
+On two cores of the same host (``env -i HOME=... PATH="$PATH" CI=true JOBS=2
+nice -n 5 taskset -c 0,1 bash .ci/run`` on a clean clone of 2987f05, which
+differs from b17d207 in documents only), with two layout runs on the other
+six cores, it passed in 2,489 s (41 min 29 s) and 4,689 CPU-s: ``make
+lint`` 11 s and 6 CPU-s, ``make test`` 985 s and 1,534 CPU-s (442 passed, 0
+failed), ``make elab`` 7 s and 6, ``make mutants`` 1,479 s and 2,696 CPU-s
+(49 killed, 9 proved equivalent, 2 waived), ``make coverage`` 7 s and 4,
+``make formal`` beside them 483 s and 440 CPU-s (20 passed). Against the
+run at 8844c00 above, the proofs, which have not changed, took 440 CPU-s
+against 957, so most of the drop from 74 minutes is the host, and a host
+of the earlier speed may again take over an hour.

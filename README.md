@@ -171,7 +171,7 @@ A mutant row builds and runs the benches of its target one at a time, those
 that read the mutated file first, and stops at its first failing test. The
 unmutated result of each target is taken from `make test` when no file has
 changed since (`doc/results.rst`, CI run time). On two cores `.ci/run` took
-74 min 25 s (measured with `env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`
+41 min 29 s (measured with `env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`
 on a clean clone, see known issues).
 
 | target | what it does |
@@ -223,7 +223,7 @@ Debian packages it needs.
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 111 of 111 cover points | make coverage |
 | planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), every row run on this RTL (`.ci/run` at b17d207) | make mutants |
-| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 24 min 19 s and 6,283 CPU-s on 8 cores at b17d207, with two layout runs on six of them; passed in 74 min 25 s and 7,752 CPU-s on 2 cores at 8844c00, before 35 of the tests were added (`JOBS=2 nice -n 5 taskset -c 0,1`, see known issues) | .ci/run |
+| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 24 min 19 s and 6,283 CPU-s on 8 cores at b17d207, with two layout runs on six of them; passed in 41 min 29 s and 4,689 CPU-s on 2 cores at 2987f05 (`JOBS=2 nice -n 5 taskset -c 0,1`, layout runs on the other six), 74 min 25 s at 8844c00 on a slower host (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -328,21 +328,22 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   The pacer check passes a start when some choice of earlier starts within
   their ranges leaves the bucket enough. The unit benches of the scheduler
   and the egress were written by the RTL's authors.
-- CI on two cores is inside the bound of 120 minutes but not well under 60.
-  `.ci/run` on a clean clone at 8844c00 (`env -i ... JOBS=2 nice -n 5
-  taskset -c 0,1 bash .ci/run`, layout runs on the other six cores) passed
-  in 74 min 25 s and 7,752 CPU-s: `make test` 2,021 s and 2,646 CPU-s (407
-  passed, 0 failed), `make mutants` 2,393 s and 4,120 CPU-s (60 rows: 49
-  killed, 9 proved equivalent, 2 waived), `make formal` beside them 1,195 s
-  and 957 CPU-s (20 passed), and lint, elab and coverage 50 s together. The
-  rows that end in an eqy proof and the rebuild of a unit bench in every
-  killed row are most of what is left, because the compiler cache cannot
-  reuse model files once a generated header changes. 35 top-level tests
-  were added after that run and it was not repeated on two cores. On 8
-  cores, six of them shared with two layout runs, `.ci/run` passed at
-  b17d207 in 24 min 19 s and 6,283 CPU-s (`make test` 602 s and 2,191 CPU-s
-  with 442 passed, `make mutants` 833 s and 3,417 CPU-s, `make formal`
-  1,096 s and 651 CPU-s).
+- CI on two cores depends on the host. `.ci/run` on a clean clone at
+  2987f05 (`env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`,
+  layout runs on the other six cores) passed in 41 min 29 s and 4,689
+  CPU-s: `make test` 985 s and 1,534 CPU-s (442 passed, 0 failed), `make
+  mutants` 1,479 s and 2,696 CPU-s (60 rows: 49 killed, 9 proved
+  equivalent, 2 waived), `make formal` beside them 483 s and 440 CPU-s (20
+  passed), and lint, elab and coverage 25 s together. The same command at
+  8844c00, with 35 fewer tests, took 74 min 25 s and 7,752 CPU-s on the
+  host of an earlier session. The difference is mostly the host: the
+  proofs, unchanged since, took 957 CPU-s there against 440 here. On a
+  host of the earlier speed the run may again take over an hour, which is
+  not well under 60. The rows that end in an eqy proof and the rebuild of a
+  unit bench in every killed row are most of the mutant step. On 8 cores, six of them shared with two
+  layout runs, `.ci/run` passed at b17d207 in 24 min 19 s and 6,283 CPU-s
+  (`make test` 602 s and 2,191 CPU-s with 442 passed, `make mutants` 833 s
+  and 3,417 CPU-s, `make formal` 1,096 s and 651 CPU-s).
 - The eqy proofs of equivalent mutants are bounded at depth 2 from reset.
   The sat strategy at that depth passed planted faults on registers without
   reset in the ingress and the UL contexts, so m50, m52 and m53 now use the
