@@ -1186,6 +1186,16 @@ synth-ts``.
      - +38.7 / +7.6
      - 0
      - 0
+   * - ``ts_u_phc``
+     - b17d207
+     - 9,450
+     - 0
+     - 2,617.8
+     - 43.2
+     - +260.5 / +1,292.4
+     - +40.7 / +6.6
+     - 0
+     - 0
 
 .. list-table:: Clock latency at WC of the port reference flop, time-sync core
    :header-rows: 1
@@ -1200,9 +1210,15 @@ synth-ts``.
      - 164.5
      - 157.9 / 164.3 / 167.9
      - 53% of 2,389
+   * - ``ts_u_phc``
+     - ``epoch_o[0]``
+     - 127.6
+     - 125.7 / 128.7 / 134.2
+     - 30% of 629
 
-In the exchange the reference flop is an ordinary leaf, 0.2 ps after the
-median of a tree spread over 10.0 ps.
+In each of these units the reference flop is an ordinary leaf: in the
+exchange 0.2 ps after the median of a tree spread over 10.0 ps, in the PHC
+1.1 ps before the median of a tree spread over 8.5 ps.
 
 ``make synth-ts-paths`` runs the check of Paths between units on the core,
 with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. Its
