@@ -853,6 +853,11 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 231.2
      - 212.8 / 224.4 / 233.0
      - 98% of 2,420
+   * - ``u_regs``
+     - ``applied_slot_q[0]``
+     - 237.6
+     - 212.5 / 230.4 / 243.6
+     - 88% of 3,374
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -879,7 +884,9 @@ first leaf to the last, so the port delays are referred to a clock within 19
 ps of every flop of the unit, against 50 ps of uncertainty on every path, and
 the references were kept. In the ingress the reference is among the first
 10% of the leaves, 12.3 ps before the median, in a tree spread over 30.8 ps,
-so it is within 25.5 ps of every flop of the unit, and it was kept as well. In the uplink buffer the smallest and the largest latency are both
+so it is within 25.5 ps of every flop of the unit, and in the registers
+among the last 12%, 7.2 ps after the median, in a tree spread over 31.1 ps,
+so within 25.1 ps of every flop. Both were kept as well. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -909,6 +916,22 @@ found no hold violation, global route left +459.4 ps setup and +7.5 ps hold
 with no hold buffers and no overflow, and detailed route took 54 minutes and
 seven iterations (11,833 violations after the first, none after the last)
 at a peak of 11.5 GB, beside the registers' run.
+
+The registers finished in their third run, at b17d207. The first, at
+35e8798, reached detailed route (+13.5 ps setup and +19.6 ps hold at global
+route) and was stopped for machine time. The second, at ebf4c0a, ended
+detailed route with no violation, and its results were lost when the
+machine was restarted before the final timing report. In the third, the
+detailed route beside the UL scheduler's was stopped in its third iteration
+with 833 violations left, when the machine had 1.2 GB of memory free, and
+was run again from the routed guides of global route once the UL
+scheduler's had finished. It then took 43 minutes at a peak of 11.2 GB.
+Its worst setup path at WC, +40.7 ps and the smallest margin of any finished
+unit, runs from the reset input to ``pready_o``, which is the reset input
+itself (the registers are ready whenever they are out of reset). The flow
+takes it from the far end of the reset's buffer tree, nine buffers deep,
+where a direct buffer would do, so the margin is the flow's and not the
+logic's.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
@@ -1003,6 +1026,16 @@ at a peak of 11.5 GB, beside the registers' run.
      - +44.2 / +6.5
      - 0
      - 0
+   * - ``u_regs``
+     - b17d207, placed at 25%
+     - 28,954
+     - 0
+     - 11,845.5
+     - 28.7
+     - +40.7 / +563.7
+     - +65.5 / +17.6
+     - 0
+     - 0
 
 Two runs at b07585b missed, with the clock uncertainty of 50 ps on hold as
 well as setup. The play-out was routed with no DRC violation and no unrouted
@@ -1047,15 +1080,6 @@ and is not a release figure, which comes from the routed design.
        ended with 9,325 violations, second at 80% with 2,736 after 53
        minutes, 11.9 GB)
      - +526.3 / +5.9 ps
-   * - ``u_regs``
-     - 35e8798, then ebf4c0a
-     - at 35e8798 detailed route, stopped at 20% of its first pass with no
-       violation for machine time; global placement took 24 minutes of
-       routability iterations, with the ports on adjacent tracks. At
-       ebf4c0a detailed route ended with no violation after about two
-       hours, and the results were lost when the machine was restarted
-       before the final timing report
-     - +13.5 / +19.6 ps at global route at 35e8798, no hold buffers
 
 With the port delays referred to its own flops, the uplink buffer's hold
 before repair at clock tree synthesis was -129.3 ps on 1,047 endpoints, all

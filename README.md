@@ -214,7 +214,7 @@ Debian packages it needs.
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
-| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 8 of 12 (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_ul_ctx`, `u_check`, `u_sect_table`, `u_ul_sched`); missed after two attempts: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes; `u_regs` not finished (known issues) | make pnr |
+| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12 (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_ul_ctx`, `u_check`, `u_sect_table`, `u_ul_sched`, `u_regs`); missed after two attempts each: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes (known issues) | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,927 cycles, 24 precoder and 2 UL beats checked | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
@@ -275,22 +275,20 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 
 ## Known issues
 
-- `make pnr` has completed for eight units of twelve (the pacer, the
-  ingress, the play-out, the egress, the UL contexts, the configuration
-  check, the section table and the UL scheduler, each with no DRC violation, no unrouted net and no
-  negative slack), so the release criterion of a routed layout of every unit
-  is not met. Three units missed after two attempts each, all in detailed
-  route with setup and hold closed at global route. The uplink buffer
-  (+918.2 ps, +5.1 ps at 33e05ae) was killed out of memory at 12.8 GB. The
-  timebase (+526.3 ps, +5.9 ps at 33e05ae) was stopped in its second pass
-  with 2,736 violations left after two hours. The downlink buffer at 8 lanes
-  (+909.5 ps, +18.0 ps at 35e8798) was stopped at 20% of its first pass at
-  17.2 GB and rising, before it took the machine's memory. The registers
-  reached detailed route twice without a final report: at 35e8798 (+13.5 ps
-  and +19.6 ps at global route) the run was stopped for machine time, and
-  at ebf4c0a detailed route ended with no violation but the results were
-  lost when the machine was restarted before the final timing. Timing of the whole block is known only from `make synth`, with
-  ideal clocks and wires (`doc/results.rst`, Layout).
+- `make pnr` has completed for nine units of twelve (the pacer, the
+  ingress, the play-out, the egress, the UL contexts, the registers, the
+  configuration check, the section table and the UL scheduler, each with no
+  DRC violation, no unrouted net and no negative slack), so the release
+  criterion of a routed layout of every unit is not met. Three units missed
+  after two attempts each, all in detailed route with setup and hold closed
+  at global route. The uplink buffer (+918.2 ps, +5.1 ps at 33e05ae) was
+  killed out of memory at 12.8 GB. The timebase (+526.3 ps, +5.9 ps at
+  33e05ae) was stopped in its second pass with 2,736 violations left after
+  two hours. The downlink buffer at 8 lanes (+909.5 ps, +18.0 ps at
+  35e8798) was stopped at 20% of its first pass at 17.2 GB and rising,
+  before it took the machine's memory. Each needs a machine with the memory
+  for its detailed route alone. Timing of the whole block is known only from
+  `make synth`, with ideal clocks and wires (`doc/results.rst`, Layout).
 - The registers have 40,549 cells at 64 PRBs, over the 40,000 of a layout
   unit, so the configuration check (`u_check`, 19,954 cells) is laid out
   apart from the rest of the registers (`u_regs`, 20,595 cells), which are
