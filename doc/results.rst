@@ -1220,6 +1220,26 @@ synth-ts``.
      - +40.7 / +6.6
      - 0
      - 0
+   * - ``ts_u_tx``
+     - b17d207
+     - 10,612
+     - 0
+     - 6,622.4
+     - 22.4
+     - +1,077.5 / +1,143.9
+     - +35.2 / +1.9
+     - 0
+     - 0
+   * - ``ts_u_rx``
+     - b17d207
+     - 10,691
+     - 0
+     - 4,237.6
+     - 37.9
+     - +544.6 / +1,413.9
+     - +37.6 / +7.0
+     - 0
+     - 0
 
 .. list-table:: Clock latency at WC of the port reference flop, time-sync core
    :header-rows: 1
@@ -1239,10 +1259,22 @@ synth-ts``.
      - 127.6
      - 125.7 / 128.7 / 134.2
      - 30% of 629
+   * - ``ts_u_tx``
+     - ``active_q``
+     - 172.5
+     - 164.0 / 173.8 / 182.4
+     - 40% of 1,698
+   * - ``ts_u_rx``
+     - ``first_q``
+     - 177.9
+     - 160.9 / 175.3 / 182.7
+     - 78% of 1,989
 
 In each of these units the reference flop is an ordinary leaf: in the
 exchange 0.2 ps after the median of a tree spread over 10.0 ps, in the PHC
-1.1 ps before the median of a tree spread over 8.5 ps.
+1.1 ps before the median of a tree spread over 8.5 ps, in the TX merge 1.3
+ps before the median of 18.4 ps, and in the RX tap 2.6 ps after the median
+of 21.8 ps.
 
 ``make synth-ts-paths`` runs the check of Paths between units on the core,
 with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. Its
