@@ -1177,8 +1177,8 @@ and M5 (48 nm pitch) the die edge holds about 10 pins per um. For a square
 core of the cells' area over the utilization, the merge's ports would take
 94% of its edge at 40% and the RX tap's 70%. They are placed at 20% and
 35%, which brings both to about two thirds, where the other four units are
-at 40% (54% to 66%). These are estimates from the cell area, because no unit
-of the core has been placed.
+at 40% (54% to 66%). These are estimates from the cell area, made before any
+unit of the core was placed. Both units routed at these densities (below).
 
 The units below have finished (``make pnr-ts_<instance>``, figures as ``make
 pnr-table`` prints them), each with no router DRC violation, no unrouted net
