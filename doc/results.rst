@@ -1180,12 +1180,11 @@ core of the cells' area over the utilization, the merge's ports would take
 at 40% (54% to 66%). These are estimates from the cell area, made before any
 unit of the core was placed. Both units routed at these densities (below).
 
-The units below have finished (``make pnr-ts_<instance>``, figures as ``make
+All six units have finished (``make pnr-ts_<instance>``, figures as ``make
 pnr-table`` prints them), each with no router DRC violation, no unrouted net
-and no negative setup or hold slack at WC and BC. The units not listed have
-not been laid out, because the machine's layout runs went to the scheduler's
-units first, and the core's timing is otherwise known only from ``make
-synth-ts``.
+and no negative setup or hold slack at WC and BC. They ran two at a time on
+a copy of b17d207, in 18 to 37 minutes each, after the scheduler's units.
+The smallest margin is the registers' +194.1 ps setup at WC.
 
 .. list-table:: Finished layouts of the time-sync core
    :header-rows: 1
@@ -1240,6 +1239,26 @@ synth-ts``.
      - +37.6 / +7.0
      - 0
      - 0
+   * - ``ts_u_regs``
+     - b17d207
+     - 17,566
+     - 0
+     - 4,833.7
+     - 45.7
+     - +194.1 / +661.7
+     - +60.0 / +15.9
+     - 0
+     - 0
+   * - ``ts_u_servo``
+     - b17d207
+     - 26,784
+     - 0
+     - 7,766.5
+     - 43.5
+     - +394.9 / +1,331.7
+     - +37.0 / +4.7
+     - 0
+     - 0
 
 .. list-table:: Clock latency at WC of the port reference flop, time-sync core
    :header-rows: 1
@@ -1269,12 +1288,23 @@ synth-ts``.
      - 177.9
      - 160.9 / 175.3 / 182.7
      - 78% of 1,989
+   * - ``ts_u_regs``
+     - ``cfg_o[0]``
+     - 177.5
+     - 167.3 / 174.4 / 180.0
+     - 84% of 2,327
+   * - ``ts_u_servo``
+     - ``acc_q[0]``
+     - 187.9
+     - 179.1 / 189.4 / 195.8
+     - 33% of 2,876
 
 In each of these units the reference flop is an ordinary leaf: in the
 exchange 0.2 ps after the median of a tree spread over 10.0 ps, in the PHC
 1.1 ps before the median of a tree spread over 8.5 ps, in the TX merge 1.3
-ps before the median of 18.4 ps, and in the RX tap 2.6 ps after the median
-of 21.8 ps.
+ps before the median of 18.4 ps, in the RX tap 2.6 ps after the median of
+21.8 ps, in the registers 3.1 ps after the median of 12.7 ps, and in the
+servo 1.5 ps before the median of 16.7 ps.
 
 ``make synth-ts-paths`` runs the check of Paths between units on the core,
 with its six units kept, and writes ``build/paths_ts/unit_paths.rpt``. Its

@@ -255,7 +255,7 @@ synth-units`).
 | largest flop array | at most 4,096 bits | 812 bits (register configuration) | make synth-ts |
 | every layout unit of the core under 40,000 cells | all 6 | all 6, the largest the servo with 23,185 cells alone | make synth-ts-units, make pnr-synth-ts_u_servo |
 | paths between flops through two or more layout units | none | none (6 before the PHC took over the servo's step checks) | make synth-ts-paths |
-| every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | 4 of 6 (`ts_u_proto`, `ts_u_phc`, `ts_u_tx`, `ts_u_rx`), the others not run (known issues) | make pnr |
+| every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | all 6 (`ts_u_proto`, `ts_u_phc`, `ts_u_tx`, `ts_u_rx`, `ts_u_regs`, `ts_u_servo`), setup at least +194.1 ps and hold at least +1.9 ps over both corners | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_ts_one_exchange`, control outputs known from cycle 4 (in reset), 536 cycles | make gls-ts |
 | PHC nanoseconds below 10^9, time rising except in step cycles, step bit exactly then | proved | proved, unbounded (k-induction) | make formal-ts-phc |
 | TX merge loses, duplicates or reorders no egress beat, no Delay_Req inside a frame | proved | proved, unbounded (k-induction, depth 6) | make formal-ts-tx |
@@ -358,12 +358,10 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   a VLAN tag, backpressure, a rate change or error frames.
 - Time-sync core: it has 72,004 cells after synthesis, over the 40,000 of
   a layout unit, so the architecture's target of `make pnr` on the whole
-  core as one unit is not met. It is split into six layout units, each
-  under 40,000 cells. Of these the exchange, the PHC, the TX merge and the RX tap (`ts_u_proto`, `ts_u_phc`, `ts_u_tx`, `ts_u_rx`) have been laid out, with no
-  DRC violation and no negative slack; `make pnr` has not finished on the
-  other two, because the machine's layout runs went to the scheduler's units
-  first. The core's timing is otherwise known only from `make synth-ts`, with
-  ideal clocks and wires.
+  core as one unit is not met. It is laid out as six units instead, each
+  under 40,000 cells, and all six routed with no DRC violation and no
+  negative slack. The reset synchronizer and counter sums of `mfh_ts_top`
+  are not laid out, and the core has not been laid out as a whole.
 - Time-sync core: the epoch is a 2-bit count of steps, so an exchange that
   spans four or more steps is not seen as older. With `SYNC_TIMEOUT` at 0, a
   two-step Sync whose Follow_Up is lost stays held, and can pair with the
