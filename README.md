@@ -333,8 +333,8 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   mutants` 1,479 s and 2,696 CPU-s (60 rows: 49 killed, 9 proved
   equivalent, 2 waived), `make formal` beside them 483 s and 440 CPU-s (20
   passed), and lint, elab and coverage 25 s together. The same command at
-  8844c00, with 35 fewer tests, took 74 min 25 s and 7,752 CPU-s on the
-  host of an earlier session. The difference is mostly the host: the
+  8844c00, with 35 fewer tests, took 74 min 25 s and 7,752 CPU-s on a
+  slower host. The difference is mostly the host: the
   proofs, unchanged since, took 957 CPU-s there against 440 here. On a
   host of the earlier speed the run may again take over an hour, which is
   not well under 60. The rows that end in an eqy proof and the rebuild of a
