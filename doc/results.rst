@@ -2707,3 +2707,10 @@ failed), ``make elab`` 7 s and 6, ``make mutants`` 1,479 s and 2,696 CPU-s
 run at 8844c00 above, the proofs, which have not changed, took 440 CPU-s
 against 957, so most of the drop from 74 minutes is the host, and a host
 of the earlier speed may again take over an hour.
+
+On the same host with all eight cores idle, ``.ci/run`` passed on a clean
+clone of 64f4084 (documents changed only since b17d207) in 691 s (11 min 31
+s) and 4,686 CPU-s: ``make test`` 248 s and 1,618 CPU-s (442 passed, 0
+failed), ``make mutants`` 426 s and 2,597 CPU-s (49 killed, 9 proved
+equivalent, 2 waived), ``make formal`` 436 s and 453 CPU-s (20 passed), the
+other steps 17 s together.
