@@ -11,8 +11,12 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT DELAYS
 # The neighbours launch and capture on flops clocked by clk. The minimum input
-# delay is their clock-to-output delay, and the receiving flop's hold time is
-# covered by our own clock-to-output delay.
+# delay is the fastest launch a neighbour can make, a flop driving the port
+# directly: 30 ps is the smallest CLK to QN delay of DFFHQNx1_ASAP7_75t_R in
+# the fast-corner Liberty (32.2 ps at its smallest slew and load, 29.7 ps with
+# an ideal clock edge). The minimum output delay of 0 is the neighbour's flop
+# capturing on the same edge with no hold time of its own, so neither side
+# credits a boundary path with logic that may not be there.
 #
 # Inside mfh_top every unit hangs on one clock tree, balanced by clock tree
 # synthesis, so a neighbour's flop is clocked when ours are, within the tree's
@@ -28,7 +32,7 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set port_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
 set_input_delay -clock clk -max [expr {0.3 * $clk_period}] -reference_pin $port_ref $inputs
-set_input_delay -clock clk -min [expr {0.1 * $clk_period}] -reference_pin $port_ref $inputs
+set_input_delay -clock clk -min 30 -reference_pin $port_ref $inputs
 set_output_delay -clock clk -max [expr {0.3 * $clk_period}] -reference_pin $port_ref [all_outputs]
 set_output_delay -clock clk -min 0 -reference_pin $port_ref [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
