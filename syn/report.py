@@ -260,10 +260,14 @@ def size_failures(whole, top):
 
 SUMMARY_LINES = (
     (r"(\w+) (setup|hold) worst_slack_ps (-?[0-9.]+)", lambda m: ((m[1], m[2]), float(m[3]))),
+    (r"(\w+) (input_hold|output_hold) worst_slack_ps (-?[0-9.]+|none)",
+     lambda m: ((m[1], m[2]), None if m[3] == "none" else float(m[3]))),
     (r"(cells|macros|unrouted_nets) (\d+)", lambda m: (m[1], int(m[2]))),
     (r"(core_area_um2|utilization_pct) ([0-9.]+)", lambda m: (m[1], float(m[2]))),
 )
 SLACK_KEYS = (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))
+BOUNDARY_KEYS = tuple((corner, side) for corner in ("WC", "BC")
+                      for side in ("input_hold", "output_hold"))
 LAYOUT_KEYS = ("cells", "macros", "core_area_um2", "utilization_pct", "unrouted_nets")
 
 
@@ -385,13 +389,14 @@ def core(work, top, lib_dir):
 
 # LAYOUT
 PNR_COLUMNS = ("unit", "cells", "macros", "core (um2)", "util (%)", "WC setup", "WC hold",
-               "BC setup", "BC hold", "DRC", "unrouted")
+               "BC setup", "BC hold", "BC in hold", "BC out hold", "DRC", "unrouted")
 
 
 def pnr_figures(work, top):
     """Layout figures of one unit from its routed timing report and router metrics."""
     dirs = run_dirs(work, top)
-    figures = parse_timing(dirs["reports"] / "6_final_timing.rpt", SLACK_KEYS + LAYOUT_KEYS)
+    figures = parse_timing(dirs["reports"] / "6_final_timing.rpt",
+                           SLACK_KEYS + BOUNDARY_KEYS + LAYOUT_KEYS)
     route_log = dirs["logs"] / "5_2_route.json"
     key = "detailedroute__route__drc_errors"
     drc = json.loads(route_log.read_text()).get(key)
@@ -415,6 +420,8 @@ def pnr_row(unit, figures):
     return (unit, f"{figures['cells']}", f"{figures['macros']}", f"{figures['core_area_um2']:.1f}",
             f"{figures['utilization_pct']:.1f}",
             *(f"{figures[key]:.1f}" for key in SLACK_KEYS),
+            *("none" if figures[("BC", side)] is None else f"{figures[('BC', side)]:.1f}"
+              for side in ("input_hold", "output_hold")),
             f"{figures['drc']}", f"{figures['unrouted_nets']}")
 
 

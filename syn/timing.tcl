@@ -72,6 +72,24 @@ if { [file exists $spef] } {
   }
   puts $out "unrouted_nets $unrouted"
 }
+
+# UNIT BOUNDARY
+# Hold on the paths that leave or enter the unit through its ports, where the
+# neighbour's launch and capture are stand-ins given by the port delays
+set boundary_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {side ends} [list input [list -from $boundary_inputs] output [list -to [all_outputs]]] {
+    set paths [find_timing_paths {*}$ends -path_delay min -scenes $scene \
+                 -group_path_count 1 -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      puts $out [format "%s %s_hold worst_slack_ps none" $corner $side]
+    } else {
+      set slack [get_property [lindex $paths 0] slack]
+      puts $out [format "%s %s_hold worst_slack_ps %.1f" $corner $side $slack]
+    }
+  }
+}
 puts $out "end summary"
 close $out
 
