@@ -189,6 +189,9 @@ Ports
      - 16
      - symbol number, valid with every beat, zero otherwise
 
+``pre_first_o``, ``pre_last_o`` and ``pre_abort_o`` are 0 in every cycle
+without ``pre_valid_o``.
+
 .. list-table:: Combiner
    :header-rows: 1
 
@@ -239,7 +242,7 @@ Ports
    * - ``pstrb_i``
      - in
      - 4
-     - byte strobes, honoured on read-write registers
+     - byte strobes, honoured on RW and shadow registers
    * - ``pprot_i``
      - in
      - 3
@@ -408,7 +411,9 @@ schedule runs from cycle ``w + 2``, the first in which ``STATUS.RUNNING``
 reads 1. The timebase then aligns itself for exactly 256 cycles, ``w + 2`` to
 ``w + 257``, and no instant fires during them. The first symbol it schedules
 is the first one with ``W(n) >= T_a + 11,000 ns``. Earlier symbols are neither
-scheduled nor counted. From there it schedules every symbol in order.
+scheduled nor counted. From there it schedules every symbol in order. A
+write that leaves ``ENABLE`` at 1 while the schedule runs neither stops nor
+aligns it again.
 
 Clearing ``CTRL.ENABLE`` in APB access cycle ``w`` stops the schedule, and
 ``STATUS.RUNNING`` reads 0 from cycle ``w + 2``. That cycle is the abandon
@@ -421,8 +426,10 @@ The configuration of a symbol is the active set at the moment the timebase
 generated the first symbol of its slot. A committed set therefore takes effect
 at a slot boundary, every symbol of one slot uses one set, and
 ``APPLIED_SLOT`` reports the first slot number (low 32 bits) that uses the
-newest set. After an enable it reports the first slot scheduled. The timebase generates symbols at most eight ahead of the oldest
-symbol whose symbol start has not been reached.
+newest set. After an enable it reports the first slot scheduled. A set
+applied at once while the schedule is stopped leaves ``APPLIED_SLOT``
+unchanged until the next enable. The timebase generates symbols at most
+eight ahead of the oldest symbol whose symbol start has not been reached.
 
 When a new set changes ``SLOT_PERIOD``, the timebase aligns again at the slot
 boundary. With ``T_b`` the start of the slot it was about to generate under
@@ -438,9 +445,9 @@ A symbol that breaks one of them is abandoned and counted.
   instant of the symbol scheduled just before it is skipped by the timebase.
 - Slot. A symbol whose window opens while the DL slot at the ring pointer is
   not FREE gets no slot. Its packets are then late.
-- Play-out. A symbol whose prefetch cycle comes before the last beat of the
-  previous play-out has left is abandoned at its prefetch, and its slot goes
-  to CLEAR.
+- Play-out. A symbol whose prefetch cycle comes at or before the cycle of
+  the last beat of the previous play-out is abandoned at its prefetch, and
+  its slot goes to CLEAR.
 
 Time step
 ~~~~~~~~~
@@ -520,11 +527,11 @@ the next good packet.
 
 The length of a U-plane frame is known only at its last beat. The checks and
 every state update are made on the header. When the length at the last beat
-differs from ``32 + 48 x count``, the frame's outcome becomes malformed, and
-the rows it had already written stay. Its last beat is not written. The
-section's received count and next PRB keep the update made on the header, as
-for an accepted packet. Beats past the expected count are not
-written.
+differs from ``32 + 48 x count``, the frame's outcome becomes malformed,
+whatever its header decided, and the rows it had already written stay. Its
+last beat is not written. The section's received count and next PRB keep the
+update made on the header, as for an accepted packet. Beats past the expected
+count are not written.
 
 .. list-table:: Outcomes and counters
    :header-rows: 1
@@ -629,7 +636,8 @@ first beat leaves with ``pre_first_o`` set, carrying RE 0 of every layer,
 and one beat follows in every cycle until RE ``K - 1``, which carries
 ``pre_last_o``. ``K`` and ``L`` are the symbol's own snapshot. Lanes of layers
 at or above ``L``, and every RE where no accepted packet wrote, are zero,
-because every DL slot is cleared whole after use. ``DL_PLAYED`` counts
+because every DL slot is cleared whole after use. A played slot enters CLEAR
+in the cycle of its last precoder beat. ``DL_PLAYED`` counts
 symbols whose last beat left without an abort.
 
 A symbol that has no slot sends nothing. Its abandonment is counted at its
@@ -724,6 +732,12 @@ cannot be stalled, and a beat with ``comb_valid_i`` low is ignored.
   cleared ``CTRL.ENABLE``) is discarded with its remaining beats and counts
   once in ``UL_INCOMPLETE``.
 
+Beats without ``comb_first_i`` before the first symbol after reset are
+ignored and not counted. With its ``K``-th column taken in cycle ``k``, the
+symbol is complete in cycle ``k + 3``. A context freed in that cycle or
+earlier finds it filling. A complete symbol without descriptors by then is
+drained, and its context freed, in cycle ``k + 4``.
+
 Lanes of layers at or above ``L`` are stored but never read.
 
 Scheduling
@@ -767,9 +781,9 @@ every cycle. Back-to-back packets leave with no idle cycle between them when
 the pacer allows.
 
 The scheduler sees a change of eligibility, of a context or of the deadline
-table within ``UL_CHOICE_LAT = 16`` cycles. The order of two packets whose
-classes changed eligibility within 16 cycles before the first one's start is
-free, and so is the order in the 16 cycles after a set with another deadline
+table within ``UL_CHOICE_LAT = 16`` cycles. The order of two packets is free
+when either class changed eligibility within 16 cycles before the first one's
+start, and so is the order in the 16 cycles after a set with another deadline
 table becomes active. Every other order is as stated.
 
 A symbol is drained when all its sections are sent or dropped and the last
@@ -843,10 +857,11 @@ Configuration registers are shadows. Software writes them and then sets
 ``CTRL.COMMIT``. The configuration check runs on the shadow set. When it
 passes, the set becomes active at the next slot boundary of the timebase,
 ``APPLIED_SLOT`` reports the first slot that uses it, and
-``IRQ_STATUS.APPLIED`` is set. When the schedule is stopped a passed set
-becomes active at once. When the check fails, the active set is kept,
-``CHECK_CODE`` says why, and ``IRQ_STATUS.REFUSED`` is set. ``CHECK_CODE``
-keeps the code of the last refusal when a later set passes.
+``IRQ_STATUS.APPLIED`` is set. A set that becomes active is in use from the
+cycle in which ``IRQ_STATUS.APPLIED`` first reads 1. When the schedule is
+stopped a passed set becomes active at once. When the check fails, the active
+set is kept, ``CHECK_CODE`` says why, and ``IRQ_STATUS.REFUSED`` is set.
+``CHECK_CODE`` keeps the code of the last refusal when a later set passes.
 
 From the write that sets ``COMMIT`` until the set is active or refused,
 ``STATUS.BUSY`` is 1, and a write to any shadow register or a second
@@ -986,7 +1001,7 @@ exactly the set that was checked.
      - the set in use
    * - 0x300 + 4c
      - counter ``c``
-     - RC
+     - RO, cleared by a write
      - 0
      - counter table below
 
@@ -996,15 +1011,16 @@ The reset offsets are those of 30 kHz normal cyclic prefix in whole ns: 0,
 
 A read or write of an address not in the map, or a write to a read-only
 register, is answered with ``PSLVERR`` and has no effect. Counters are not
-read-only in this sense: a write clears them without an error. ``IRQ_STATUS`` bits
+read-only in this sense: a write clears them without an error. Bits outside
+the named fields read 0 and ignore writes. ``IRQ_STATUS`` bits
 are cleared by writing 1 (with ``pstrb_i[0]`` set), and an event in the cycle
 of the clearing write keeps its bit set. ``CTRL.COMMIT`` is write-one. Writing ``CTRL`` with
 ``COMMIT`` set and ``ENABLE`` changed applies the enable first.
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. A write of any value to a
-counter clears it (``pstrb_i`` is not looked at). An event counted in the
-cycle of the clearing write is kept, so the counter then reads the number of
-events of that cycle.
+Counters are 32 bits and saturate at 0xFFFFFFFF. A read leaves them. A write
+of any value to a counter clears it (``pstrb_i`` is not looked at). An event
+counted in the cycle of the clearing write is kept, so the counter then reads
+the number of events of that cycle.
 
 .. list-table:: Counters
    :header-rows: 1
