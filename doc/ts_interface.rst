@@ -347,7 +347,9 @@ Outputs
   of each second that the PHC reaches by counting, that is a cycle ``t``
   whose seconds differ from those of ``t - 1`` when no step was taken in
   ``t - 1``. A step neither starts nor ends a pulse. A new second during a
-  pulse starts the count again. ``PPS_WIDTH = 0`` turns it off.
+  pulse starts the count again. ``PPS_WIDTH = 0`` turns it off. Each pulse
+  has the ``PPS_WIDTH`` that reads in the cycle before its first cycle, and
+  a write during a pulse does not change it.
 - ``rate_o`` is ``RATE(t)``. ``lock_o`` is 1 in the cycles in which the
   servo state is LOCKED.
 
@@ -512,7 +514,9 @@ set:
 
 ``tkeep`` covers 60 bytes, or 62 with the tag, ``tlast`` is 1, and ``tuser``
 has ``ts_req = 1``, ``tag`` equal to the sequenceId and ``discard = 0``. The
-MAC appends the FCS. ``DELAY_REQ_TX`` counts the Delay_Req in the cycle the
+MAC appends the FCS. A Delay_Req carries ``CTRL.VLAN_EN`` and the MAC, VLAN,
+domain and port registers of some cycle from the one it falls due to the one
+the MAC takes it. ``DELAY_REQ_TX`` counts the Delay_Req in the cycle the
 MAC takes it.
 
 The MAC returns a report on ``tx_ts_valid_i`` for every frame that requested
@@ -556,8 +560,10 @@ due every ``DREQ_INTERVAL`` cycles, the first ``DREQ_INTERVAL`` cycles after
 that Sync. Clearing ``DREQ_EN`` stops the timer, and setting it again waits
 for the next Sync taken. Sequence numbers start at 0 after reset and rise by
 one per Delay_Req that falls due, so the number of a Delay_Req replaced
-before it left is missing on the wire. ``DREQ_INTERVAL`` must exceed the longest egress frame in
-beats plus 4, because a due Delay_Req replaces one that has not left yet.
+before it left is missing on the wire. A Delay_Req that falls due replaces a
+pending one that the merge has not sent by the next cycle. One already sent
+stays until the MAC takes it. ``DREQ_INTERVAL`` must exceed the longest
+egress frame in beats plus 4 to avoid that replacement.
 
 When a Delay_Req is due it becomes the outstanding exchange. If another was
 outstanding, that one is counted in ``DELAY_RESP_TIMEOUT`` and forgotten, so
@@ -585,7 +591,8 @@ A Delay_Resp whose sequenceId equals the outstanding one ends the exchange:
 - with no ``t3`` yet: ``TX_REPORT_MISSING``,
 - with a ``t3`` of an older epoch: ``EPOCH_DISCARD``,
 - otherwise it forms an sm sample with ``t4`` from its body and its own
-  correction, and ``DELAY_RESP_RX`` counts.
+  correction, and ``DELAY_RESP_RX`` counts. It forms the sm 5 cycles after
+  it takes the Delay_Resp.
 
 Any other Delay_Resp is counted in ``DELAY_RESP_UNMATCHED``.
 
@@ -714,11 +721,12 @@ the servo counts ``SERVO_STEP`` if the PHC takes it. The gains are
 positive, so a PHC that is ahead is slowed down. A lowered ``RATE_LIMIT``
 clamps the rate at the next PI update or ``RATE`` write, not at once.
 
-A Sync timeout in ACQUIRE or LOCKED goes to HOLDOVER and sets the rate to
-the integral. In FREE_RUN and HOLDOVER it changes no state. A timeout in
-the cycle a sample finishes acts after that sample. A sample finished after
-a timeout applies its lock rule to the state it finds, so from HOLDOVER it
-goes to ACQUIRE first.
+A Sync timeout in ACQUIRE or LOCKED goes to HOLDOVER and sets the rate to the
+integral. In FREE_RUN and HOLDOVER it changes no state. A timeout in the cycle
+a sample finishes acts after that sample. For a timeout in an earlier cycle of
+the sample's processing, whether the sample finds the state from before or
+after the timeout is free. A sample finished after a timeout applies its lock
+rule to the state it finds, so from HOLDOVER it goes to ACQUIRE first.
 
 Software mode
 ~~~~~~~~~~~~~
@@ -770,11 +778,12 @@ recommend ``kp = 1/2`` and ``ki = 1/8``, whose loop poles lie at radius
 Registers
 ---------
 
-A read or write of an address not in the map, a write to a read-only
-register, a write of ``RATE`` while ``CTRL.SERVO_EN`` is set, and a ``CMD``
-write with both ``SET`` and ``ADJUST`` or with ``STEP_NS`` of 10^9 or more
-for either are answered with ``PSLVERR`` and have no effect. Fields not
-named read 0 and ignore writes. ``pstrb_i`` is not looked at.
+A read or write of an address not in the map, a write to a read-only register,
+a write of ``RATE`` while ``CTRL.SERVO_EN`` is set, and a ``CMD`` write with
+both ``SET`` and ``ADJUST`` or with ``STEP_NS`` of 10^9 or more for either are
+answered with ``PSLVERR`` and have no effect. ``prdata_o`` is 0 with
+``PSLVERR``. Fields not named read 0 and ignore writes. ``pstrb_i`` is not
+looked at.
 
 .. list-table:: Register map (byte addresses)
    :header-rows: 1
@@ -1084,9 +1093,19 @@ named read 0 and ignore writes. ``pstrb_i`` is not looked at.
      - bit 0 MS_FAR, bit 1 SM_FAR, bit 2 OFFSET_VALID
    * - 0x200 + 4c
      - counter ``c``
-     - RC
+     - RO, cleared by a write
      - 0
      - counter table below
+
+The exchange bits of ``STATUS`` show a change from the cycle after its
+event. ``DREQ_OUTSTANDING`` reads 1 from the cycle after a Delay_Req falls
+due, and 0 from the cycle after the Delay_Resp that ends the exchange is
+taken. A Delay_Resp that ends one exchange and a Delay_Req due in the same
+cycle leave it at 1. ``AWAIT_FOLLOW_UP`` reads 1 from the cycle after a
+two-step Sync is taken, and 0 from the cycle after the Follow_Up, one-step
+Sync or Sync timeout that ends the wait. ``MS_VALID`` reads 1 from the cycle
+after the exchange forms a latest ms, 6 cycles after it takes the Sync or
+Follow_Up, and 0 from the step cycle.
 
 Commands
 ~~~~~~~~
@@ -1110,18 +1129,19 @@ Interrupts
 ~~~~~~~~~~
 
 ``IRQ_STATUS.NEW_SAMPLE`` is set when the servo finishes a sample,
-``STATE_CHANGE`` when the servo state changes, ``STEP`` in each step cycle
-and ``ERROR`` when a counter marked as an error below counts. Each is set in
-the cycle its event occurs and cleared by writing 1. An event in the cycle of
-the clearing write keeps its bit set.
+``STATE_CHANGE`` when the servo state changes, ``STEP`` in each step cycle and
+``ERROR`` when a counter marked as an error below counts. The step cycle after
+reset sets ``IRQ_STATUS.STEP``. Each is set in the cycle its event occurs and
+cleared by writing 1. An event in the cycle of the clearing write keeps its
+bit set.
 
 Counters
 ~~~~~~~~
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by a write of
-any value. A read leaves them. An event in the cycle of the clearing write is
-kept. Two events of one counter in one cycle (``EPOCH_DISCARD`` from the
-exchange and the servo) count two.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by a write of any
+value, which gets no ``PSLVERR``. A read leaves them. An event in the cycle of
+the clearing write is kept. Two events of one counter in one cycle
+(``EPOCH_DISCARD`` from the exchange and the servo) count two.
 
 ``SERVO_STEP`` and ``STEP_DROPPED`` count one cycle after the PHC takes or
 drops the servo's step. For a step in cycle ``t`` a read shows the count from
