@@ -1,7 +1,9 @@
 // Sequential check of a committed configuration set against the scheduling limits.
 module mfh_cfg_check
   import mfh_pkg::*;
-(
+#(
+    parameter int unsigned MAX_PRB_P = MAX_PRB  // carrier the buffers hold
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   start_i,
@@ -21,7 +23,8 @@ module mfh_cfg_check
   localparam int unsigned UPLANE_EXTRA = 18;  // our header bytes inside the MTU
   localparam int unsigned BEAT_BYTES = BEAT_W / 8;
   localparam int unsigned LATE_MARGIN_BEATS = 16;
-  localparam int unsigned CLEAR_MARGIN = BANK_DEPTH + 16;  // 3,328 cycles
+  localparam int unsigned CLEAR_CYCLES = LANES * ((RE_PER_PRB * MAX_PRB_P + LANES - 1) / LANES);
+  localparam int unsigned CLEAR_MARGIN = CLEAR_CYCLES + 16;
   localparam int unsigned MAX_PACER_RATE = 625;  // 100 Gb/s in 1/16 byte per cycle
   localparam int unsigned CONTEXT_MARGIN_NS = 10;
 
@@ -43,7 +46,8 @@ module mfh_cfg_check
   localparam logic [3:0] CODE_CHANGEOVER = 4'd14;
 
   // WIDTHS
-  localparam int unsigned SUM_W = DELTA_W + 4;  // eighths of a ns and headroom
+  localparam int unsigned SCALE_W = 12;  // times are compared in 1/4,096 ns
+  localparam int unsigned SUM_W = DELTA_W + SCALE_W + 1;
   localparam int unsigned TERM_W = 18;
   localparam int unsigned MUL_A_W = DELTA_W;
   localparam int unsigned MUL_B_W = 16;
@@ -77,6 +81,7 @@ module mfh_cfg_check
     CHK_MUL_RATE,
     CHK_DRAIN_SUM,
     CHK_DRAIN_TERM,
+    CHK_DRAIN_SCALE,
     CHK_DRAIN,
     CHK_PLAY_TERM,
     CHK_PLAY_SUM,
@@ -129,7 +134,7 @@ module mfh_cfg_check
   logic [       12:0]            re_prbs_q;  // L x PRBS
   logic [       22:0]            overhead_bytes_q;
   logic [       23:0]            bytes_q;
-  logic [ PROD_W-1:0]            drain_q;  // 50 x bytes
+  logic [ PROD_W-1:0]            drain_q;  // 12,825 x bytes
   logic [ PROD_W-1:0]            budget_q;  // Tmin(1) x PACER_RATE
 
   // SHARED MULTIPLIER
@@ -254,24 +259,30 @@ module mfh_cfg_check
   assign active_here  = cfg_active_i.sym_offset_ns[index_q[SYM_IDX_W-1:0]];
   assign active_later = cfg_active_i.sym_offset_ns[later_index[SPAN_4][SYM_IDX_W-1:0]];
 
-  // Times eight, so that the 3.125 ns cycle stays exact
-  logic [SUM_W-1:0] late_x8;
-  logic [SUM_W-1:0] lead_x8;
-  logic [SUM_W-1:0] early_x8;
-  logic [SUM_W-1:0] open_x8;
+  // A cycle counts as 3.125 x 513 / 512 ns, 12,825 units of 1/4,096 ns, so that a set
+  // still holds while PTP time runs up to 1,953 ppm faster than clk_i
+  logic [SUM_W-1:0] late_scaled;
+  logic [SUM_W-1:0] lead_scaled;
+  logic [SUM_W-1:0] early_scaled;
+  logic [SUM_W-1:0] open_scaled;
 
-  assign late_x8  = {1'b0, cfg_i.rx_late_ns, 3'b000};
-  assign lead_x8  = {1'b0, cfg_i.prefetch_lead_ns, 3'b000};
-  assign early_x8 = {1'b0, cfg_i.rx_early_ns, 3'b000};
-  assign open_x8  = {1'b0, cfg_i.ul_tx_open_ns, 3'b000};
+  assign late_scaled  = {1'b0, cfg_i.rx_late_ns, SCALE_W'(0)};
+  assign lead_scaled  = {1'b0, cfg_i.prefetch_lead_ns, SCALE_W'(0)};
+  assign early_scaled = {1'b0, cfg_i.rx_early_ns, SCALE_W'(0)};
+  assign open_scaled  = {1'b0, cfg_i.ul_tx_open_ns, SCALE_W'(0)};
 
   // Bytes of the largest U-plane frame, rounded up to whole beats
   logic [15:0] frame_round_up;
 
   assign frame_round_up = (16'(mpp_q) << 5) + (16'(mpp_q) << 4) + 16'(HDR_BYTES + BEAT_BYTES - 1);
 
-  function automatic logic [TERM_W-1:0] times_cycle_eighths(input logic [TERM_W-1:0] value);
+  // Cycles to time in two steps: times 25, then times 513
+  function automatic logic [TERM_W-1:0] times_25(input logic [TERM_W-1:0] value);
     return (value << 4) + (value << 3) + value;
+  endfunction
+
+  function automatic logic [SUM_W-1:0] times_513(input logic [TERM_W-1:0] value);
+    return (SUM_W'(value) << 9) + SUM_W'(value);
   endfunction
 
   // SEQUENCER
@@ -292,7 +303,7 @@ module mfh_cfg_check
         if (cfg_i.layers < LAYER_CNT_W'(1) || cfg_i.layers > LAYER_CNT_W'(LAYERS)) begin
           fail      = 1'b1;
           fail_code = CODE_LAYERS;
-        end else if (cfg_i.prbs < PRB_W'(1) || cfg_i.prbs > PRB_W'(MAX_PRB)) begin
+        end else if (cfg_i.prbs < PRB_W'(1) || cfg_i.prbs > PRB_W'(MAX_PRB_P)) begin
           fail      = 1'b1;
           fail_code = CODE_PRBS;
         end else if (cfg_i.mtu < MTU_W'(MIN_MTU) || cfg_i.mtu > MTU_W'(MAX_MTU)) begin
@@ -316,7 +327,7 @@ module mfh_cfg_check
         div_divisor = DIV_W'(PRB_BYTES);
       end
       CHK_LATE: begin
-        if (late_x8 < sum_q) begin
+        if (late_scaled < sum_q) begin
           fail      = 1'b1;
           fail_code = CODE_LATE;
         end else if (cfg_i.rx_early_ns <= cfg_i.rx_late_ns) begin
@@ -325,7 +336,7 @@ module mfh_cfg_check
         end
       end
       CHK_EARLY: begin
-        fail      = sum_q > {tmin_q[SPAN_3], 3'b000};
+        fail      = sum_q > {tmin_q[SPAN_3], SCALE_W'(0)};
         fail_code = CODE_CLEAR;
       end
       CHK_CONTEXTS: begin
@@ -356,15 +367,15 @@ module mfh_cfg_check
         mul_b     = cfg_i.pacer_rate;
       end
       CHK_DRAIN: begin
-        fail      = drain_q > budget_q;
+        fail      = {8'b0, drain_q} > {budget_q, 8'b0};
         fail_code = CODE_DRAIN;
       end
       CHK_PLAY: begin
-        fail      = sum_q > {tmin_q[SPAN_1], 3'b000};
+        fail      = sum_q > {tmin_q[SPAN_1], SCALE_W'(0)};
         fail_code = CODE_PLAYOUT;
       end
       CHK_OPEN: begin
-        fail      = sum_q > {1'b0, min_deadline_q, 3'b000};
+        fail      = sum_q > {1'b0, min_deadline_q, SCALE_W'(0)};
         fail_code = CODE_TX_OPEN;
       end
       default: ;
@@ -438,11 +449,11 @@ module mfh_cfg_check
           state_q <= CHK_LATE_TERM;
         end
         CHK_LATE_TERM: begin
-          term_q  <= times_cycle_eighths(TERM_W'(beats_q) + TERM_W'(LATE_MARGIN_BEATS));
+          term_q  <= times_25(TERM_W'(beats_q) + TERM_W'(LATE_MARGIN_BEATS));
           state_q <= CHK_LATE_SUM;
         end
         CHK_LATE_SUM: begin
-          sum_q   <= lead_x8 + SUM_W'(term_q);
+          sum_q   <= lead_scaled + times_513(term_q);
           state_q <= CHK_LATE;
         end
         CHK_LATE: begin
@@ -527,11 +538,11 @@ module mfh_cfg_check
           state_q <= CHK_EARLY_TERM;
         end
         CHK_EARLY_TERM: begin
-          term_q  <= times_cycle_eighths(term_q);
+          term_q  <= times_25(term_q);
           state_q <= CHK_EARLY_SUM;
         end
         CHK_EARLY_SUM: begin
-          sum_q   <= early_x8 + SUM_W'(term_q);
+          sum_q   <= early_scaled + times_513(term_q);
           state_q <= CHK_EARLY;
         end
 
@@ -585,17 +596,21 @@ module mfh_cfg_check
           state_q <= CHK_DRAIN_TERM;
         end
         CHK_DRAIN_TERM: begin
-          drain_q <= PROD_W'({bytes_q, 5'b0}) + PROD_W'({bytes_q, 4'b0}) + PROD_W'({bytes_q, 1'b0});
+          drain_q <= PROD_W'({bytes_q, 4'b0}) + PROD_W'({bytes_q, 3'b0}) + PROD_W'(bytes_q);
+          state_q <= CHK_DRAIN_SCALE;
+        end
+        CHK_DRAIN_SCALE: begin
+          drain_q <= (drain_q << 9) + drain_q;
           state_q <= CHK_DRAIN;
         end
 
         // Rule 11
         CHK_DRAIN: begin
-          term_q  <= times_cycle_eighths(TERM_W'(k_q));
+          term_q  <= times_25(TERM_W'(k_q));
           state_q <= CHK_PLAY_TERM;
         end
         CHK_PLAY_TERM: begin
-          sum_q   <= lead_x8 + SUM_W'(term_q);
+          sum_q   <= lead_scaled + times_513(term_q);
           state_q <= CHK_PLAY_SUM;
         end
         CHK_PLAY_SUM: state_q <= CHK_PLAY;
@@ -603,11 +618,11 @@ module mfh_cfg_check
 
         // Rule 13
         CHK_OPEN_TERM: begin
-          term_q  <= times_cycle_eighths(TERM_W'(beats_q) + TERM_W'(UL_START_LAT - 1));
+          term_q  <= times_25(TERM_W'(beats_q) + TERM_W'(UL_START_LAT - 1));
           state_q <= CHK_OPEN_SUM;
         end
         CHK_OPEN_SUM: begin
-          sum_q   <= open_x8 + SUM_W'(term_q);
+          sum_q   <= open_scaled + times_513(term_q);
           state_q <= CHK_OPEN;
         end
         CHK_OPEN: state_q <= CHK_CROSS_BASE;
@@ -670,5 +685,13 @@ module mfh_cfg_check
   `MFH_ASSERT_NEVER(CheckDivZero, div_start && div_divisor == '0, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(CheckRateZero, state_q == CHK_MUL_OVERHEAD && cfg_i.pacer_rate == '0, clk_i,
                     rst_ni)
+
+  // PARAMETER CHECKS
+  if (MAX_PRB_P < 1 || MAX_PRB_P > MAX_PRB) begin : g_bad_max_prb
+    $error("mfh_cfg_check: MAX_PRB_P must be 1 to MAX_PRB");
+  end
+  if (CLEAR_MARGIN + RE_PER_PRB * MAX_PRB_P > (1 << TERM_W) / 25) begin : g_bad_term_w
+    $error("mfh_cfg_check: TERM_W too narrow for the clear rule");
+  end
 
 endmodule

@@ -1,7 +1,9 @@
 // APB4 register file: shadow and active configuration, commit, interrupts and counters.
 module mfh_regs
   import mfh_pkg::*;
-(
+#(
+    parameter int unsigned MAX_PRB_P = MAX_PRB  // carrier the buffers hold
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -104,7 +106,7 @@ module mfh_regs
     mfh_cfg_t cfg;
     cfg                    = '0;
     cfg.layers             = LAYER_CNT_W'(LAYERS);
-    cfg.prbs               = PRB_W'(MAX_PRB);
+    cfg.prbs               = PRB_W'(MAX_PRB_P);
     cfg.slot_period_ns     = 32'd500000;
     cfg.sym_offset_ns      = RESET_OFFSETS;
     cfg.playout_advance_ns = 32'd15000;
@@ -283,7 +285,9 @@ module mfh_regs
   logic             [           3:0] check_code;
   mfh_cfg_derived_t                  check_derived;
 
-  mfh_cfg_check u_check (
+  mfh_cfg_check #(
+      .MAX_PRB_P(MAX_PRB_P)
+  ) u_check (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (check_start_q),
