@@ -82,7 +82,9 @@ module mfh_top
   mfh_dl_cnt_ev_t                    dl_cnt_ev;
   mfh_ul_cnt_ev_t                    ul_cnt_ev;
 
-  mfh_regs u_regs (
+  mfh_regs #(
+      .MAX_PRB_P(MAX_PRB_P)
+  ) u_regs (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
       .psel_i               (psel_i),
