@@ -17,6 +17,16 @@ function automatic longint unsigned shortest_span(set_t s, int unsigned j);
   return best;
 endfunction
 
+// A cycle counts as 3.125 x 513 / 512 ns, that is 12,825 / 4,096 ns. Every rule that
+// compares cycles with time is evaluated in 1/4,096 ns, where both sides are whole.
+localparam longint unsigned CYCLE_UNITS = 12825;
+localparam longint unsigned NS_UNITS = 4096;
+
+// Clear time of a DL slot in cycles, 3,312 at 275 PRBs and 768 at 64
+function automatic longint unsigned clear_cycles();
+  return 16 * ((12 * longint'(MAX_PRB_P) + 15) / 16);
+endfunction
+
 function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_prbs);
   int unsigned     layers;
   int unsigned     prbs;
@@ -36,9 +46,7 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   longint unsigned k;
   longint unsigned packets;
   longint unsigned bytes;
-  real             cycle_ns;
 
-  cycle_ns = 3.125;
   layers   = s[8'h00][20:16];
   prbs     = s[8'h00][8:0];
   period   = s[8'h04];
@@ -59,7 +67,7 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   max_pkt_prbs = 0;
 
   if (layers < 1 || layers > 16) return 1;
-  if (prbs < 1 || prbs > 275) return 2;
+  if (prbs < 1 || prbs > MAX_PRB_P) return 2;
   if (mtu < 66 || mtu > 9000) return 3;
   if (rate < 1 || rate > 625) return 12;
   for (int unsigned i = 0; i < 13; i++) begin
@@ -69,18 +77,21 @@ function automatic int unsigned model_code(set_t s, output int unsigned max_pkt_
   if (lead < 40 || lead > 1000) return 5;
   max_pkt_prbs = (mtu - 18) / 48;
   beats = (32 + 48 * max_pkt_prbs + 63) / 64;
-  if (real'(late) < real'(lead) + real'(beats + 16) * cycle_ns) return 6;
+  if (late * NS_UNITS < lead * NS_UNITS + longint'(beats + 16) * CYCLE_UNITS) return 6;
   if (early <= late) return 7;
   k = 12 * prbs;
-  if (real'(early) > real'(shortest_span(s, 3)) - real'(k + 3328) * cycle_ns) return 8;
+  // Signed, because the clear and play-out may outlast Tmin(3)
+  if (longint'(early * NS_UNITS) >
+      longint'(shortest_span(s, 3) * NS_UNITS) - longint'((k + clear_cycles() + 16) * CYCLE_UNITS))
+    return 8;
   if (early + advance + max_deadline + 10 >= shortest_span(s, 4)) return 9;
   packets = layers * ((prbs + max_pkt_prbs - 1) / max_pkt_prbs);
   bytes   = layers * prbs * 48 + packets * (32 + overhead);
-  // 16 x bytes / rate x 25/8 > Tmin(1), kept in integers so the boundary is exact
-  if (16 * bytes * 25 > 8 * shortest_span(s, 1) * rate) return 10;
-  if (real'(k) * cycle_ns + real'(lead) > real'(shortest_span(s, 1))) return 11;
-  // UL_START_LAT is 8 cycles, and (7 + beats) x 3.125 ns is rounded up in eighths
-  start_ns = (25 * (7 + longint'(beats)) + 7) / 8;
+  // 16 x bytes / rate x cycle > Tmin(1), with rate moved to the right-hand side
+  if (16 * bytes * CYCLE_UNITS > shortest_span(s, 1) * rate * NS_UNITS) return 10;
+  if (k * CYCLE_UNITS + lead * NS_UNITS > shortest_span(s, 1) * NS_UNITS) return 11;
+  // UL_START_LAT is 8 cycles, and their time is rounded up to whole ns
+  start_ns = ((7 + longint'(beats)) * CYCLE_UNITS + NS_UNITS - 1) / NS_UNITS;
   if (tx_open + start_ns > min_deadline) return 13;
   return 0;
 endfunction

@@ -3,6 +3,9 @@ module tb_regs;
   import mfh_pkg::*;
   import mfh_unit_result_pkg::*;
 
+  // Carrier the build's buffers hold, 275 or the 64 of the layout build
+  parameter int unsigned MAX_PRB_P = MAX_PRB;
+
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned SEED = 1;
 
@@ -32,7 +35,9 @@ module tb_regs;
   mfh_dl_cnt_ev_t        cnt_ev = '0;
   mfh_ul_cnt_ev_t        ul_ev = '0;
 
-  mfh_regs dut (
+  mfh_regs #(
+    .MAX_PRB_P(MAX_PRB_P)
+  ) dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
     .psel_i               (psel),
@@ -134,7 +139,7 @@ module tb_regs;
     int unsigned offsets[14] = '{0, 36198, 71875, 107552, 143229, 178906, 214583, 250260,
                                  285937, 321614, 357291, 392968, 428645, 464322};
     words.delete();
-    words.push_back('{8'h00, 32'h001F_01FF, 32'h0010_0113});
+    words.push_back('{8'h00, 32'h001F_01FF, 32'h0010_0000 | MAX_PRB_P});
     words.push_back('{8'h04, 32'hFFFF_FFFF, 32'd500000});
     words.push_back('{8'h08, 32'hFFFF_FFFF, 32'd15000});
     words.push_back('{8'h0C, 32'hFFFF_FFFF, 32'd60000});
@@ -165,6 +170,7 @@ module tb_regs;
   // APB
   bit               last_error;
   logic [31:0]      last_data;
+  int unsigned      last_access;  // cycle of the access phase
 
   task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
                      input logic [3:0] strobe);
@@ -178,7 +184,8 @@ module tb_regs;
     pstrb   = write ? strobe : 4'b0000;
     @(posedge clk);
     #1;
-    penable = 1'b1;
+    penable     = 1'b1;
+    last_access = cycle;
     @(negedge clk);
     last_error = pslverr;
     last_data  = prdata;
@@ -251,7 +258,9 @@ module tb_regs;
     rst_n = 1'b1;
   endtask
 
+  // Tests of the layout build carry its size in their names
   task automatic end_test(input string name);
+    if (MAX_PRB_P != MAX_PRB) name = $sformatf("%s_prb%0d", name, MAX_PRB_P);
     test_result(name, count_failure(test_errors));
   endtask
 

@@ -262,74 +262,178 @@ task automatic test_check_codes();
   s = base; s[8'h14] = 39; check_code(s, 5, "lead 39");
   s = base; s[8'h14] = 1001; check_code(s, 5, "lead 1001");
   s = base; s[8'h14] = 1000; check_code(s, 0, "lead 1000");
-  s = base; s[8'h10] = 540; check_code(s, 6, "late 540");
-  s = base; s[8'h10] = 541; check_code(s, 0, "late 541");
+  // Rule 6: 157 cycles of 12,825 / 4,096 ns after a lead of 50, limit 541.58
+  s = base; s[8'h10] = 541; check_code(s, 6, "late 541");
+  s = base; s[8'h10] = 542; check_code(s, 0, "late 542");
   s = base; s[8'h0C] = 2000; check_code(s, 7, "early equal to late");
 
-  // Rule 8: Tmin(3) = 107031, K = 3300, limit 86318.5
-  s = base; s[8'h0C] = 86319; check_code(s, 8, "early 86319");
-  s = base; s[8'h0C] = 86318;
+  // Rule 8: Tmin(3) = 107031, K = 3300, 6628 cycles, limit 86278.05
+  s = base; s[8'h0C] = 86279; check_code(s, 8, "early 86279");
+  s = base; s[8'h0C] = 86278;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
-  check_code(s, 0, "early 86318");
+  check_code(s, 0, "early 86278");
 
   // Rule 9: Tmin(4) = 142708, limit 142708 - 75000 - 10
   s = base; s[8'h9C] = 67707; check_code(s, 9, "deadline 67707, inside the margin");
   s = base; s[8'h9C] = 67698; check_code(s, 9, "deadline 67698");
   s = base; s[8'h9C] = 67697; check_code(s, 0, "deadline 67697");
 
-  // Rule 10: a full symbol drains in 17039.36 ns at 100 Gb/s
-  s = base; even_offsets(s, 17039); s[8'h0C] = 20000;
+  // Rule 10: a full symbol drains in 5452.6 cycles at 100 Gb/s, counted as 17072.64 ns
+  s = base; even_offsets(s, 17072); s[8'h0C] = 20000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 20000;
-  check_code(s, 10, "drain spacing 17039");
-  even_offsets(s, 17040);
-  check_code(s, 0, "drain spacing 17040");
+  check_code(s, 10, "drain spacing 17072");
+  even_offsets(s, 17073);
+  check_code(s, 0, "drain spacing 17073");
   s = base; s[8'h34] = 1; check_code(s, 10, "pacer rate 1");
 
-  // Rule 11: K x 3.125 + 50 = 10362.5 ns, one layer so that rule 10 holds
-  s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10362); s[8'h0C] = 10000;
+  // Rule 11: K x 12825 / 4096 + 50 = 10382.64 ns, one layer so that rule 10 holds
+  s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10382); s[8'h0C] = 10000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
-  check_code(s, 11, "play-out spacing 10362");
-  s[8'h04] = 14 * 10363;
-  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10363;
-  check_code(s, 0, "play-out spacing 10363");
+  check_code(s, 11, "play-out spacing 10382");
+  s[8'h04] = 14 * 10383;
+  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10383;
+  check_code(s, 0, "play-out spacing 10383");
 
-  // Rule 13: 141 beats take 462.5 ns, so UL_TX_OPEN may be at most 50000 - 463
-  s = base; s[8'h30] = 49538; check_code(s, 13, "open 49538");
-  s = base; s[8'h30] = 49537; check_code(s, 0, "open 49537");
-  // 137 beats at MTU 8706 start in exactly 450 ns
-  s = base; s[8'h18] = 8706; s[8'h30] = 49551; check_code(s, 13, "open 49551 at 137 beats");
-  s = base; s[8'h18] = 8706; s[8'h30] = 49550; check_code(s, 0, "open 49550 at 137 beats");
+  // Rule 13: 148 cycles of 141 beats round up to 464 ns, so UL_TX_OPEN may be at most
+  // 50000 - 464
+  s = base; s[8'h30] = 49537; check_code(s, 13, "open 49537");
+  s = base; s[8'h30] = 49536; check_code(s, 0, "open 49536");
+  // 144 cycles at MTU 8706 are 450.88 ns, rounded up to 451
+  s = base; s[8'h18] = 8706; s[8'h30] = 49550; check_code(s, 13, "open 49550 at 137 beats");
+  s = base; s[8'h18] = 8706; s[8'h30] = 49549; check_code(s, 0, "open 49549 at 137 beats");
   // The smallest deadline decides, also on a stream above the layer count
-  s = base; s[8'h00] = 32'h0004_0113; s[8'h30] = 20000; s[8'hB0] = 20462;
-  check_code(s, 13, "deadline 20462 on stream 12");
-  s[8'hB0] = 20463; check_code(s, 0, "deadline 20463 on stream 12");
+  s = base; s[8'h00] = 32'h0004_0113; s[8'h30] = 20000; s[8'hB0] = 20463;
+  check_code(s, 13, "deadline 20463 on stream 12");
+  s[8'hB0] = 20464; check_code(s, 0, "deadline 20464 on stream 12");
   // Rule 11 comes first
-  s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10362); s[8'h0C] = 10000;
+  s = base; s[8'h00] = 32'h0001_0113; even_offsets(s, 10382); s[8'h0C] = 10000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
   s[8'h30] = 9600; check_code(s, 11, "play-out and open both fail");
-  even_offsets(s, 10363); check_code(s, 13, "open 9600 at deadline 10000");
+  even_offsets(s, 10383); check_code(s, 13, "open 9600 at deadline 10000");
 
-  // Exactly at a limit, where the limit is a whole ns
-  s = base; s[8'h18] = 8658; s[8'h10] = 524; check_code(s, 6, "late 524 at 136 beats");
-  s = base; s[8'h18] = 8658; s[8'h10] = 525; check_code(s, 0, "late 525 at 136 beats");
+  // Second points of rules 6, 8 and 11, and rule 10 exactly at its limit of 20520 ns
+  s = base; s[8'h18] = 8658; s[8'h10] = 525; check_code(s, 6, "late 525 at 136 beats");
+  s = base; s[8'h18] = 8658; s[8'h10] = 526; check_code(s, 0, "late 526 at 136 beats");
   s = base; s[8'h00] = 32'h0010_0112;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
-  s[8'h0C] = 86357; check_code(s, 8, "early 86357 at 274 PRBs");
-  s[8'h0C] = 86356; check_code(s, 0, "early 86356 at 274 PRBs");
+  s[8'h0C] = 86316; check_code(s, 8, "early 86316 at 274 PRBs");
+  s[8'h0C] = 86315; check_code(s, 0, "early 86315 at 274 PRBs");
   s = base; s[8'h34] = 520; s[8'h0C] = 20000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 20000;
-  even_offsets(s, 20479); check_code(s, 10, "drain spacing 20479 at rate 520");
-  even_offsets(s, 20480); check_code(s, 0, "drain spacing 20480 at rate 520");
+  even_offsets(s, 20519); check_code(s, 10, "drain spacing 20519 at rate 520");
+  even_offsets(s, 20520); check_code(s, 0, "drain spacing 20520 at rate 520");
   s = base; s[8'h00] = 32'h0001_0112; s[8'h0C] = 10000;
   for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 10000;
-  even_offsets(s, 10324); check_code(s, 11, "play-out spacing 10324 at 274 PRBs");
-  s[8'h04] = 14 * 10325;
-  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10325;
-  check_code(s, 0, "play-out spacing 10325 at 274 PRBs");
+  even_offsets(s, 10345); check_code(s, 11, "play-out spacing 10345 at 274 PRBs");
+  s[8'h04] = 14 * 10346;
+  for (int unsigned i = 0; i < 14; i++) s[8'h40 + 4 * i] = i * 10346;
+  check_code(s, 0, "play-out spacing 10346 at 274 PRBs");
 
   // The active set keeps the last passed set through refusals
-  expect_read(ACTIVE + 12'h40 + 12'd4, 10325, "active after the last pass");
+  expect_read(ACTIVE + 12'h40 + 12'd4, 10346, "active after the last pass");
   end_test("regs_check_codes");
+endtask
+
+// Limits that follow the build's carrier: the PRBS range, the clear time of rule 8 and
+// the play-out of a whole carrier in rule 11
+task automatic test_check_build();
+  set_t        s;
+  set_t        base;
+  int unsigned early_limit;
+  int unsigned spacing_limit;
+  start_test();
+  base = good_set();
+  // Rule 8 at 16 x MAX_PRB_P with the reset offsets, Tmin(3) = 107031
+  // Rule 11 at 1 x MAX_PRB_P: K x 12825 / 4096 + 50
+  unique case (MAX_PRB_P)
+    275: begin
+      early_limit   = 86278;  // 6628 cycles, 20752.95 ns
+      spacing_limit = 10382;  // 10382.64 ns
+    end
+    64: begin
+      early_limit   = 102171;  // 1552 cycles, 4859.47 ns
+      spacing_limit = 2454;  // 2454.69 ns
+    end
+    default: fail_check($sformatf("bench: no limits for MAX_PRB_P %0d", MAX_PRB_P));
+  endcase
+
+  s = base; check_code(s, 0, "whole carrier");
+  s = base; s[8'h00] = 32'h0010_0000 | (MAX_PRB_P + 1); check_code(s, 2, "one PRB above the build");
+  s = base; s[8'h00] = 32'h0010_0113; check_code(s, MAX_PRB_P < 275 ? 2 : 0, "275 PRBs");
+  s = base; s[8'h00] = 32'h0010_0000 | (MAX_PRB_P - 1); check_code(s, 0, "one PRB below the build");
+  s = base; s[8'h00] = 32'h0010_01FF; check_code(s, 2, "511 PRBs");
+
+  for (int unsigned i = 0; i < 16; i++) base[8'h80 + 4 * i] = 10000;
+  s = base; s[8'h0C] = early_limit + 1; check_code(s, 8, "early one ns past the clear limit");
+  s = base; s[8'h0C] = early_limit; check_code(s, 0, "early at the clear limit");
+
+  // Short symbols: lead times and deadlines that rule 9 allows at 2,500 ns spacing
+  s = base; s[8'h00] = 32'h0001_0000 | MAX_PRB_P; s[8'h0C] = 2400; s[8'h08] = 2000;
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 5000;
+  even_offsets(s, spacing_limit);
+  check_code(s, 11, "spacing one ns short of a whole-carrier play-out");
+  even_offsets(s, spacing_limit + 1);
+  check_code(s, 0, "spacing of a whole-carrier play-out");
+  end_test("regs_check_build");
+endtask
+
+// Time from the COMMIT write to the set being active, pending or refused. The check
+// takes a fixed time for a set that passes, which is also its longest.
+localparam int unsigned CHECK_CYCLES = 204;
+
+task automatic test_check_latency();
+  set_t        s;
+  set_t        active;
+  int unsigned commit_cycle;
+  int unsigned seen;
+  logic [31:0] status;
+  start_test();
+
+  // Stopped: the set is active from exactly CHECK_CYCLES after the access cycle
+  s = good_set();
+  s[8'h18] = 1500;
+  write_set(s);
+  write_reg(CTRL, 32'h2);
+  commit_cycle = last_access;
+  while (cfg_active.mtu != 1500 && cycle < commit_cycle + 2 * CHECK_CYCLES) wait_cycles(1);
+  seen = cycle - commit_cycle;
+  if (seen != CHECK_CYCLES) fail_check($sformatf("active %0d cycles after COMMIT", seen));
+  expect_read(STATUS, 0, "not busy after the commit");
+
+  // Running: the set waits from the same cycle
+  tb_running = 1'b1;
+  s[8'h18] = 2000;
+  write_set(s);
+  write_reg(CTRL, 32'h2);
+  commit_cycle = last_access;
+  while (!cfg_pending_valid && cycle < commit_cycle + 2 * CHECK_CYCLES) wait_cycles(1);
+  seen = cycle - commit_cycle;
+  if (seen != CHECK_CYCLES) fail_check($sformatf("pending %0d cycles after COMMIT", seen));
+  @(posedge clk);
+  #1;
+  cfg_apply = 1'b1;
+  @(posedge clk);
+  #1;
+  cfg_apply = 1'b0;
+
+  // Code 14 is the last rule, so its refusal comes in the same cycle
+  active = s;
+  s = good_set();
+  for (int unsigned i = 0; i < 16; i++) s[8'h80 + 4 * i] = 40000;
+  s[8'h0C] = 85000;
+  if (model_changeover_code(s, active) != 14) fail_check("bench: set meant for code 14");
+  write_reg(IRQ_STATUS, 32'h7);
+  write_reg(IRQ_ENABLE, 32'h2);
+  write_set(s);
+  write_reg(CTRL, 32'h2);
+  commit_cycle = last_access;
+  while (!irq && cycle < commit_cycle + 2 * CHECK_CYCLES) wait_cycles(1);
+  seen = cycle - commit_cycle;
+  if (seen != CHECK_CYCLES) fail_check($sformatf("code 14 %0d cycles after COMMIT", seen));
+  expect_read(CHECK_CODE, 14, "code 14");
+  read_reg(STATUS, status);
+  if (status[1]) fail_check("busy after a refusal");
+  end_test("regs_check_latency");
 endtask
 
 // Random sets near the limits, code against the model
@@ -347,7 +451,7 @@ task automatic test_check_random();
     spacing = 9000 + $urandom_range(0, 30000);
     even_offsets(s, spacing);
     if ($urandom_range(0, 3) == 0) s[8'h48] = s[8'h44] + $urandom_range(0, 3) - 1;
-    s[8'h00] = {11'b0, 5'($urandom_range(0, 17)), 7'b0, 9'($urandom_range(0, 280))};
+    s[8'h00] = {11'b0, 5'($urandom_range(0, 17)), 7'b0, 9'($urandom_range(0, MAX_PRB_P + 5))};
     s[8'h18] = $urandom_range(60, 9010);
     s[8'h14] = $urandom_range(35, 1005);
     s[8'h10] = $urandom_range(400, 3000);
@@ -708,17 +812,24 @@ task automatic test_reset_mid_commit();
   end_test("regs_reset_mid_commit");
 endtask
 
+// The layout build runs the tests whose sets fit its carrier
 task automatic run_tests();
   test_reset_values();
-  test_read_write();
-  test_pslverr();
-  test_commit_stopped();
-  test_commit_pending();
-  test_check_codes();
+  if (MAX_PRB_P == MAX_PRB) begin
+    test_read_write();
+    test_pslverr();
+    test_commit_stopped();
+    test_commit_pending();
+    test_check_codes();
+  end
+  test_check_build();
+  test_check_latency();
   test_check_random();
-  test_check_changeover();
-  test_counters();
-  test_interrupts();
-  test_ul_interrupts();
+  if (MAX_PRB_P == MAX_PRB) begin
+    test_check_changeover();
+    test_counters();
+    test_interrupts();
+    test_ul_interrupts();
+  end
   test_reset_mid_commit();
 endtask

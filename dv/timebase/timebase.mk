@@ -21,15 +21,25 @@ $(TIMEBASE_BUILD)/regs/Vtb_regs: $(REGS_RTL) $(UNIT_RESULT_PKG) dv/regs/tb_regs.
 	+@$(call vl_build,$(@D),tb_regs,$(REGS_VFLAGS) -Idv/regs $(REGS_RTL) $(UNIT_RESULT_PKG) \
 	  dv/regs/tb_regs.sv,$(UNIT_OPT))
 
-# Both benches run side by side, and each runs when the other fails
+# The register bench again at the layout build's carrier, which bounds the check
+$(TIMEBASE_BUILD)/regs64/Vtb_regs: $(REGS_RTL) $(UNIT_RESULT_PKG) dv/regs/tb_regs.sv \
+                                   dv/regs/tests_regs.svh dv/regs/check_model.svh \
+                                   rtl/mfh_assert.svh dv/timebase/timebase.mk
+	+@$(call vl_build,$(@D),tb_regs,$(REGS_VFLAGS) -GMAX_PRB_P=64 -Idv/regs $(REGS_RTL) \
+	  $(UNIT_RESULT_PKG) dv/regs/tb_regs.sv,$(UNIT_OPT))
+
+# The benches run side by side, and each runs when another fails
 $(TIMEBASE_BUILD)/timebase.log: $(TIMEBASE_BUILD)/timebase/Vtb_timebase FORCE
 	@$(call bench_run,$< +verilator+seed+1 +verilator+rand+reset+2,$@,timebase)
 
 $(TIMEBASE_BUILD)/regs.log: $(TIMEBASE_BUILD)/regs/Vtb_regs FORCE
 	@$(call bench_run,$< +verilator+seed+1 +verilator+rand+reset+2,$@,regs)
 
-test-timebase: $(TIMEBASE_BUILD)/timebase.log $(TIMEBASE_BUILD)/regs.log
+$(TIMEBASE_BUILD)/regs64.log: $(TIMEBASE_BUILD)/regs64/Vtb_regs FORCE
+	@$(call bench_run,$< +verilator+seed+1 +verilator+rand+reset+2,$@,regs64)
+
+test-timebase: $(TIMEBASE_BUILD)/timebase.log $(TIMEBASE_BUILD)/regs.log $(TIMEBASE_BUILD)/regs64.log
 	@$(call bench_total,$^)
 
 TEST_TARGETS += test-timebase
-COVERAGE_LOGS += $(TIMEBASE_BUILD)/timebase.log $(TIMEBASE_BUILD)/regs.log
+COVERAGE_LOGS += $(TIMEBASE_BUILD)/timebase.log $(TIMEBASE_BUILD)/regs.log $(TIMEBASE_BUILD)/regs64.log
