@@ -13,7 +13,13 @@ We use these terms throughout.
 
 - An RE is 32 bits, 16-bit I in bits 15:0 and 16-bit Q in bits 31:16.
 - A beat is 512 bits. Lane ``i`` is bits ``32*i+31:32*i``.
-- ``K = 12 x PRBs`` is the number of REs of a symbol, at most 3,300.
+- ``K = 12 x PRBs`` is the number of REs of a symbol, at most ``12 x
+  MAX_PRB_P``.
+- ``MAX_PRB_P`` is the parameter of ``mfh_top`` that sizes both buffers, 275
+  in the full build and 64 in the layout build. It bounds PRBS through check
+  code 2 and the reset value of ``CARRIER``.
+- ``CLEAR = 16 x ceil(12 x MAX_PRB_P / 16)`` is the time in cycles to clear one
+  DL slot, 3,312 at 275 PRBs and 768 at 64.
 - ``L`` is the layer count, 1 to 16.
 - A cycle is one period of ``clk_i`` (320 MHz, 3.125 ns). A value is in
   cycle ``t`` when it is driven at the rising edge that starts cycle ``t``,
@@ -58,7 +64,10 @@ released the first cycle after reset.
 Reset returns every register to its reset value in the register map, clears
 every counter, forgets every sequence number, descriptor and symbol, and
 puts every DL slot into CLEAR. The three DL slots are then cleared in
-parallel in 3,312 cycles. ``CTRL.ENABLE`` is 0 after reset, so the timebase
+parallel. With the first cycle after reset as cycle 0, the DL slots are FREE
+from cycle ``CLEAR`` and ``STATUS.READY`` reads 1 from cycle ``CLEAR + 1``. A
+slot that enters CLEAR in cycle ``c`` is FREE from cycle ``c + CLEAR``.
+``CTRL.ENABLE`` is 0 after reset, so the timebase
 schedules nothing until software sets it. A frame whose beats straddle the
 reset is not recognised. The first beat taken after reset starts a new frame.
 Reset also frees every UL context and slot, ends a UL frame on the transmit
@@ -359,6 +368,8 @@ which the delayed flag is set is the step cycle. Every instant below refers to
 block time. An instant ``X`` is reached in the first cycle whose block time is
 at or past ``X``, and every action tied to it happens on exactly that cycle.
 Time differences used for windows and deadlines are 32-bit nanosecond values.
+The configuration check leaves room for PTP time that runs up to 1,953 ppm
+faster than ``clk_i`` (see Configuration check).
 
 Slots and symbols
 ~~~~~~~~~~~~~~~~~
@@ -449,8 +460,8 @@ The step cycle is the abandon cycle ``A`` of the step. Every symbol that
 holds a DL slot in cycle ``A - 1`` (RECEIVING or PLAYING) is abandoned and
 counts once in ``ABANDONED``. A symbol whose window opened without a slot was
 counted at its window open and is not counted again. Every such slot goes to
-CLEAR in cycle ``A``, and the abandoned slots are cleared in parallel in
-3,312 cycles. Sections of a symbol abandoned before its prefetch are not
+CLEAR in cycle ``A``, and the abandoned slots are cleared in parallel, each
+FREE from cycle ``A + CLEAR``. Sections of a symbol abandoned before its prefetch are not
 counted in ``DL_MISSING``. Scheduled symbols whose window had not opened are
 dropped without being counted, and no instant at or after ``A`` of a symbol
 scheduled before it is acted on.
@@ -853,6 +864,16 @@ From the write that sets ``COMMIT`` until the set is active or refused,
 ``COMMIT`` gets ``PSLVERR`` and changes nothing. The set that becomes active is
 exactly the set that was checked.
 
+The check of a set that passes takes 204 cycles, and a refusal never takes
+longer. With ``w`` the APB access cycle of the write that sets ``COMMIT``, a
+passed set is active from cycle ``w + 204`` when the schedule is stopped. When
+it runs, the set waits from cycle ``w + 204`` and takes effect at a later slot
+boundary as described under Scheduling. A refused set has its
+code in ``CHECK_CODE``, ``IRQ_STATUS.REFUSED`` set and ``STATUS.BUSY`` at 0
+from cycle ``w + 204`` at the latest. The time depends on nothing else, so it
+is the same whether the schedule runs, is stopped or has just taken a time
+step.
+
 .. list-table:: Register map (byte addresses)
    :header-rows: 1
 
@@ -876,7 +897,7 @@ exactly the set that was checked.
      - RO
      - 0
      - bit 0 RUNNING (schedule on), bit 1 BUSY (commit in progress), bit 2
-       READY (initial clear done)
+       READY (initial clear done, 1 from cycle ``CLEAR + 1`` after reset)
    * - 0x00C
      - APPLIED_SLOT
      - RO
@@ -907,8 +928,8 @@ exactly the set that was checked.
    * - 0x100
      - CARRIER
      - shadow
-     - 0x00100113
-     - bits 8:0 PRBS (275), bits 20:16 LAYERS (16)
+     - 0x00100000 + ``MAX_PRB_P`` (0x00100113, 0x00100040 at 64)
+     - bits 8:0 PRBS (``MAX_PRB_P``), bits 20:16 LAYERS (16)
    * - 0x104
      - SLOT_PERIOD
      - shadow
@@ -1102,8 +1123,16 @@ events of that cycle.
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
 
-The check refuses the first failing rule in this table. All times are ns, a
-cycle is 3.125 ns, ``K = 12 x PRBS``, ``Tmin(j)`` is the shortest distance
+The check refuses the first failing rule in this table. All times are ns.
+Every rule that compares a number of ``clk_i`` cycles with PTP time counts a
+cycle as ``c = 3.125 x 513 / 512`` ns, that is ``3.125 x (1 + 2^-9)`` ns,
+exactly and without rounding except where a ceil is written. A set that
+passes then plays and drains as specified while PTP time runs up to 1,953 ppm
+faster than ``clk_i``, which covers the largest ``RATE_LIMIT`` of 1,000 ppm of
+the time-sync core. PTP time that runs slower than ``clk_i`` only adds cycles
+to every interval, so no rule needs a margin for it.
+
+``K = 12 x PRBS``, ``Tmin(j)`` is the shortest distance
 from a symbol start to the start of the symbol ``j`` symbols later (offsets
 taken cyclically with the slot period), and ``beats = ceil((32 + 48 x
 max_pkt_prbs) / 64)``. The rows are in check order. Code 12 is checked with
@@ -1118,7 +1147,7 @@ the range rules, ahead of code 10, so code 10 never sees a zero
    * - 1
      - LAYERS outside 1 to 16
    * - 2
-     - PRBS outside 1 to 275
+     - PRBS outside 1 to ``MAX_PRB_P``
    * - 3
      - MTU outside 66 to 9,000
    * - 12
@@ -1128,12 +1157,12 @@ the range rules, ahead of code 10, so code 10 never sees a zero
    * - 5
      - PREFETCH_LEAD outside 40 to 1,000
    * - 6
-     - RX_LATE below ``PREFETCH_LEAD + (beats + 16) x 3.125``
+     - RX_LATE below ``PREFETCH_LEAD + (beats + 16) x c``
    * - 7
      - RX_EARLY at or below RX_LATE
    * - 8
-     - ``W(n + 3)`` before ``P(n) + (K + 3,312 + 16) x 3.125``, that is
-       ``RX_EARLY > Tmin(3) - (K + 3,328) x 3.125``
+     - ``W(n + 3)`` before ``P(n) + (K + CLEAR + 16) x c``, that is
+       ``RX_EARLY > Tmin(3) - (K + CLEAR + 16) x c``
    * - 9
      - more than four UL contexts, or an expiry less than 10 ns ahead of the
        window open four symbols later, that is ``RX_EARLY + PLAYOUT_ADVANCE +
@@ -1142,12 +1171,12 @@ the range rules, ahead of code 10, so code 10 never sees a zero
    * - 10
      - a full UL symbol drains slower than the shortest symbol,
        ``16 x (L x PRBS x 48 + packets x (32 + PACER_OVERHEAD)) / PACER_RATE x
-       3.125 > Tmin(1)`` with ``packets = L x ceil(PRBS / max_pkt_prbs)``
+       c > Tmin(1)`` with ``packets = L x ceil(PRBS / max_pkt_prbs)``
    * - 11
-     - ``K x 3.125 + PREFETCH_LEAD > Tmin(1)``
+     - ``K x c + PREFETCH_LEAD > Tmin(1)``
    * - 13
      - a largest packet of some stream can never start before its deadline,
-       ``UL_TX_OPEN + ceil((UL_START_LAT + beats - 1) x 3.125) > min
+       ``UL_TX_OPEN + ceil((UL_START_LAT + beats - 1) x c) > min
        UL_DEADLINE``
    * - 14
      - rule 9 fails across the changeover from the active set, that is

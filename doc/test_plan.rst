@@ -1032,7 +1032,7 @@ they are not independent of the design in the way the top-level model is.
      - pass
    * - timebase and registers, with the configuration check
      - ``make test-timebase``
-     - 29
+     - 36
      - pass
    * - ingress with the section table
      - ``make test-ingress``
@@ -1066,6 +1066,31 @@ they are not independent of the design in the way the top-level model is.
      - ``make test-ts-phc``
      - 20
      - pass
+
+The register bench is built twice, at ``MAX_PRB_P = 275`` and at the 64 PRBs
+of the layout build. The 64-PRB build runs the five tests whose sets fit its
+carrier, with ``_prb64`` added to their names. The check model
+(``dv/regs/check_model.svh``) follows the check-code table, with the PRBS
+bound and ``CLEAR`` of the build and a cycle of 12,825 / 4,096 ns, in
+integers. These tests aim at the configuration check:
+
+- ``regs_check_codes`` puts each rule just outside and just inside its limit
+  at 275 PRBs, codes 6, 8, 10, 11 and 13 at two settings each. Code 10 is
+  also tried exactly at its limit (20,520 ns at ``PACER_RATE = 520``), which
+  passes.
+- ``regs_check_build`` (both builds) refuses PRBS one above ``MAX_PRB_P``,
+  275 PRBs at 64 and 511, passes a whole carrier and one PRB less, and puts
+  code 8 with the build's ``CLEAR`` and code 11 for one layer of a whole
+  carrier 1 ns each side of their limits.
+- ``regs_check_latency`` (both builds) holds the 204 cycles from the
+  ``COMMIT`` access cycle to an active set, a waiting set and a refusal by
+  code 14.
+- ``regs_check_random`` compares 150 random sets near the limits with the
+  model, and ``regs_reset_values`` reads the ``CARRIER`` reset of the build.
+
+A check bounded by ``MAX_PRB`` of the package instead of ``MAX_PRB_P``, or
+one that counts a cycle as 3.125 ns, fails ``regs_check_codes``,
+``regs_check_build`` and four of the five 64-PRB tests.
 
 Gate-level run
 --------------

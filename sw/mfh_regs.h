@@ -71,7 +71,8 @@
 #define MFH_PACER_RATE_MASK        0x0000FFFFu
 #define MFH_PACER_OVERHEAD_MASK    0x000000FFu
 
-/* Reset values */
+/* Reset values. The PRBS field of CARRIER resets to the build's MAX_PRB_P, 275 in
+   the full build given here and 64 in the layout build (0x00100040). */
 #define MFH_CARRIER_RESET          0x00100113u
 #define MFH_SLOT_PERIOD_RESET      500000u
 #define MFH_PLAYOUT_ADVANCE_RESET  15000u
@@ -124,7 +125,7 @@ enum mfh_counter {
 enum mfh_check_code {
   MFH_CHECK_NONE        = 0,
   MFH_CHECK_LAYERS      = 1,  /* LAYERS outside 1 to 16 */
-  MFH_CHECK_PRBS        = 2,  /* PRBS outside 1 to 275 */
+  MFH_CHECK_PRBS        = 2,  /* PRBS outside 1 to MAX_PRB_P (275, 64 in layout) */
   MFH_CHECK_MTU         = 3,  /* MTU outside 66 to 9,000 */
   MFH_CHECK_OFFSETS     = 4,  /* offsets not increasing, or past SLOT_PERIOD */
   MFH_CHECK_LEAD        = 5,  /* PREFETCH_LEAD outside 40 to 1,000 */
