@@ -366,6 +366,7 @@ module mfh_cfg_check
         mul_a     = tmin_q[SPAN_1][DELTA_W-1:0];
         mul_b     = cfg_i.pacer_rate;
       end
+      // 16 x bytes x 12,825 / 4,096 against Tmin(1) x PACER_RATE
       CHK_DRAIN: begin
         fail      = {8'b0, drain_q} > {budget_q, 8'b0};
         fail_code = CODE_DRAIN;
@@ -374,6 +375,7 @@ module mfh_cfg_check
         fail      = sum_q > {tmin_q[SPAN_1], SCALE_W'(0)};
         fail_code = CODE_PLAYOUT;
       end
+      // The deadline is whole ns, so the time exceeds it exactly when its ceil does
       CHK_OPEN: begin
         fail      = sum_q > {1'b0, min_deadline_q, SCALE_W'(0)};
         fail_code = CODE_TX_OPEN;
