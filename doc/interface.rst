@@ -67,8 +67,8 @@ puts every DL slot into CLEAR. The three DL slots are then cleared in
 parallel. With the first cycle after reset as cycle 0, the DL slots are FREE
 from cycle ``CLEAR`` and ``STATUS.READY`` reads 1 from cycle ``CLEAR + 1``. A
 slot that enters CLEAR in cycle ``c`` is FREE from cycle ``c + CLEAR``.
-``CTRL.ENABLE`` is 0 after reset, so the timebase
-schedules nothing until software sets it. A frame whose beats straddle the
+``CTRL.ENABLE`` is 0 after reset, so the timebase schedules nothing until
+software sets it. A frame whose beats straddle the
 reset is not recognised. The first beat taken after reset starts a new frame.
 Reset also frees every UL context and slot, ends a UL frame on the transmit
 port at once without a last beat, empties the pacer's bucket and sets every
@@ -461,8 +461,8 @@ holds a DL slot in cycle ``A - 1`` (RECEIVING or PLAYING) is abandoned and
 counts once in ``ABANDONED``. A symbol whose window opened without a slot was
 counted at its window open and is not counted again. Every such slot goes to
 CLEAR in cycle ``A``, and the abandoned slots are cleared in parallel, each
-FREE from cycle ``A + CLEAR``. Sections of a symbol abandoned before its prefetch are not
-counted in ``DL_MISSING``. Scheduled symbols whose window had not opened are
+FREE from cycle ``A + CLEAR``. Sections of a symbol abandoned before its
+prefetch are not counted in ``DL_MISSING``. Scheduled symbols whose window had not opened are
 dropped without being counted, and no instant at or after ``A`` of a symbol
 scheduled before it is acted on.
 
@@ -870,9 +870,9 @@ passed set is active from cycle ``w + 204`` when the schedule is stopped. When
 it runs, the set waits from cycle ``w + 204`` and takes effect at a later slot
 boundary as described under Scheduling. A refused set has its
 code in ``CHECK_CODE``, ``IRQ_STATUS.REFUSED`` set and ``STATUS.BUSY`` at 0
-from cycle ``w + 204`` at the latest. The time depends on nothing else, so it
-is the same whether the schedule runs, is stopped or has just taken a time
-step.
+from cycle ``w + 204`` at the latest. These cycles do not depend on the
+schedule, so they are the same whether it runs, is stopped or has just taken
+a time step.
 
 .. list-table:: Register map (byte addresses)
    :header-rows: 1
