@@ -338,8 +338,13 @@ frame (C-plane) is 32 to 60 bytes long, because the sending MAC pads short
 frames to 60 bytes. The pad is ignored.
 
 The length of a received frame is ``64 x (beats - 1)`` plus the number of
-ones in ``s_axis_tkeep_i`` on its last beat. ``tkeep`` of the other beats is
-not looked at.
+ones in ``s_axis_tkeep_i`` on its last beat, wherever in the beat they are.
+``tkeep`` of the other beats is not looked at. A last beat may carry no bytes
+(``tkeep`` all zero), as AXI4-Stream allows. A U-plane frame whose length is a
+whole number of beats (a PRB count of 2 mod 4) can therefore end on one more
+beat that is empty, and it is accepted like the same frame without it. A
+header-only frame that ends on an empty beat is at least 64 bytes long and
+therefore malformed.
 
 MTU is the Ethernet payload limit, that is our 18 header bytes plus the IQ,
 at most 9,000 bytes. A U-plane packet carries at most

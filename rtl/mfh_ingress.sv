@@ -440,8 +440,11 @@ module mfh_ingress
   end
 
   // A frame whose length turns out wrong keeps the rows it wrote before its
-  // last beat. The last beat itself is not written.
-  assign length_ok = (cur.beat == cur.last_beat) && (beat_data.keep_count == cur.last_keep);
+  // last beat. The last beat itself is not written. A length that fills its
+  // last data beat may also end on one more beat with no bytes.
+  assign length_ok = ((cur.beat == cur.last_beat) && (beat_data.keep_count == cur.last_keep))
+      || ((cur.beat == cur.last_beat + 1'b1) && (beat_data.keep_count == '0)
+      && (cur.last_keep == KEEP_CNT_W'(KEEP_W)));
   assign due = beat.valid && cur.uplane && (cur.outcome == RX_ACCEPT_U) && (|lanes)
       && !(beat.last && !length_ok);
 

@@ -110,6 +110,7 @@ module tb_ingress;
   class wire_frame;
     byte unsigned bytes[];  // whole beats, bytes past the length are filler
     int length;
+    bit empty_last;  // one more beat with tkeep all zero ends the frame
     int id;
     int want;  // outcome written by hand in a directed test, or -1
   endclass
@@ -264,6 +265,10 @@ module tb_ingress;
     return (length <= 64) ? 1 : (length + 63) / 64;
   endfunction
 
+  function automatic int frame_beats(wire_frame f);
+    return f.empty_last ? f.length / 64 + 1 : beats_of(f.length);
+  endfunction
+
   function automatic logic [BEAT_W-1:0] beat_data(wire_frame f, int m);
     logic [BEAT_W-1:0] data;
     for (int b = 0; b < 64; b++) data[8*b+:8] = f.bytes[64*m+b];
@@ -302,7 +307,7 @@ module tb_ingress;
     int start = be16(f, 20);
     int count = be16(f, 22);
     int seq = be16(f, 24);
-    int beats = beats_of(f.length);
+    int beats = frame_beats(f);
     bit uplane = msg == 1;
     bit cplane = (msg == 2) || (msg == 3);
     bit bad_format;
@@ -373,7 +378,7 @@ module tb_ingress;
       int e = l.stream * 4 + (l.section & 3);
       bit live = m_ctx[l.slot].valid && (m_ctx[l.slot].symbol == l.symbol);
       bit length_ok = l.f.length == 32 + 48 * l.count;
-      int beats = beats_of(l.f.length);
+      int beats = frame_beats(l.f);
       mfh_rx_outcome_e outcome;
       if (l.msg == 2) begin
         if (!live || m_entry[l.slot][e].valid) begin
@@ -775,6 +780,7 @@ module tb_ingress;
     if (length < 0) length = (msg == 1) ? 32 + 48 * count : 60;
     beats = beats_of(length);
     f.length = length;
+    f.empty_last = 1'b0;
     f.id = frame_count++;
     f.want = -1;
     f.bytes = new[64 * beats];
@@ -795,6 +801,16 @@ module tb_ingress;
     return f;
   endfunction
 
+  // The frame ends on one more beat that carries no bytes. Its length must
+  // fill the beat before.
+  function automatic wire_frame empty_end(wire_frame f);
+    byte unsigned bytes[] = f.bytes;
+    f.empty_last = 1'b1;
+    f.bytes = new[64 * frame_beats(f)];
+    foreach (f.bytes[i]) f.bytes[i] = (i < bytes.size()) ? bytes[i] : 8'($urandom);
+    return f;
+  endfunction
+
   function automatic int next_seq(int msg, int stream);
     int cls = (msg == 1) ? 0 : ((msg == 2) ? 1 : 2);
     int s = seq_next[cls][stream&15];
@@ -805,7 +821,7 @@ module tb_ingress;
   // Beats of one frame on the MAC port. Gaps are idle cycles.
   function automatic void push_beats(wire_frame f, int gap_before, int gap_percent, int stall_after,
                                      int stall_cycles);
-    int beats = beats_of(f.length);
+    int beats = frame_beats(f);
     drive_beat_t idle = '{default: '0};
     idle.frame = -1;
     repeat (gap_before) beat_q.push_back(idle);
@@ -817,6 +833,7 @@ module tb_ingress;
       b.last  = m == beats - 1;
       b.data  = beat_data(f, m);
       b.keep  = b.last ? ((tail >= 64) ? '1 : ((KEEP_W'(1) << tail) - 1'b1)) : {2{$urandom}};
+      if (b.last && f.empty_last) b.keep = '0;
       b.frame = f.id;
       beat_q.push_back(b);
       if (m == stall_after) repeat (stall_cycles) beat_q.push_back(idle);

@@ -262,6 +262,43 @@
     end_test();
   endtask
 
+  // EMPTY LAST BEAT
+  task automatic test_empty_last_beat();
+    wire_frame f;
+    begin_test("ingress_empty_last_beat");
+    open_window(0, 65);
+    cycles(2);
+
+    // 32 + 48 x count is a whole number of beats for counts of 2 mod 4
+    tx(RX_ACCEPT_C, 2, 0, 65, 0, 0, 275);
+    for (int count = 2; count <= 14; count += 4) begin
+      f = empty_end(build(1, 0, 65, 0, 12 * count, count, next_seq(1, 0)));
+      f.want = int'(RX_ACCEPT_U);
+      send(f);
+    end
+    f = empty_end(build(1, 0, 65, 0, 186, 14, next_seq(1, 0)));
+    f.want = int'(RX_ACCEPT_U);
+    send(f, 0, 50);
+
+    // A length that does not fit is malformed whichever beat is empty
+    f = empty_end(build(1, 0, 65, 0, 200, 2, next_seq(1, 0), 64));
+    f.want = int'(RX_MALFORMED);
+    send(f);
+    f = empty_end(build(1, 0, 65, 0, 210, 2, next_seq(1, 0), 192));
+    f.want = int'(RX_MALFORMED);
+    send(f);
+    tx(RX_ACCEPT_U, 1, 0, 65, 0, 220, 3);
+
+    // A header-only frame with an empty last beat is 64 bytes long
+    f = empty_end(build(2, 1, 65, 0, 0, 10, next_seq(2, 1), 64));
+    f.want = int'(RX_MALFORMED);
+    send(f);
+    tx(RX_ACCEPT_C, 2, 1, 65, 0, 0, 10, 60, -2);
+    tx(RX_ACCEPT_U, 1, 1, 65, 0, 0, 10);
+    flush();
+    end_test();
+  endtask
+
   // ONE-BEAT FRAMES EVERY CYCLE
   task automatic test_back_to_back();
     begin_test("ingress_back_to_back");
@@ -624,6 +661,7 @@
         int count;
         int length = -1;
         int p = $urandom_range(99);
+        wire_frame f;
         stream = entry / 4;
         if (left <= 0) left = 1;
         count = $urandom_range((left < 24) ? left : 24, 1);
@@ -633,8 +671,9 @@
         else if (p < 8) start = start + 1;
         if (p >= 4) gen_desc[slot][entry].next_prb = start + count;
         if ($urandom_range(49) == 0) length = 32 + 48 * count + $urandom_range(40) - 20;
-        send(build(1, stream, gen_symbol[slot], d.section, start, count, pick_seq(1, stream),
-                   length), gap, 5);
+        f = build(1, stream, gen_symbol[slot], d.section, start, count, pick_seq(1, stream), length);
+        if ((f.length % 64 == 0) && ($urandom_range(3) == 0)) f = empty_end(f);
+        send(f, gap, 5);
       end
     end
   endfunction
@@ -681,6 +720,7 @@
     test_sequence();
     test_descriptor();
     test_length();
+    test_empty_last_beat();
     test_back_to_back();
     test_underrun();
     test_stalled_packet();
