@@ -731,6 +731,16 @@ at its last value until software writes ``RATE``, which is taken clamped to
 equal to the rate, in FREE_RUN, so its next offset steps the PHC. A
 ``RATE`` write in the cycle a sample finishes wins over the sample's rate.
 
+A sample whose processing started with ``SERVO_EN`` set acts as an enabled
+servo to its end, whatever ``SERVO_EN`` reads in the meantime. Until its
+last cycle the state stays as the sample and any Sync timeout leave it, so
+the sample steps, runs the PI, applies its lock rule and filters the path
+delay in the state it found. A clear of ``SERVO_EN`` during the sample then
+acts in the sample's last cycle, after it, and the servo is in FREE_RUN from
+the next cycle. When ``SERVO_EN`` was cleared and set again during the
+sample, the servo starts again there as on any enable, with the integral
+equal to the rate.
+
 Recommended gains
 ~~~~~~~~~~~~~~~~~
 
@@ -1276,7 +1286,11 @@ Concurrent requests
    * - a sample formed while two wait
      - dropped, ``SAMPLE_OVERRUN``
    * - SERVO_EN cleared while a sample is processed
-     - that sample acts as the enable read at its start
+     - that sample acts as the enable read at its start, in the state it
+       found, and FREE_RUN follows in its last cycle (see Software mode)
+   * - SERVO_EN cleared and set again while a sample is processed
+     - that sample acts as enabled, then the servo starts again in FREE_RUN
+       with the integral equal to the rate
    * - a counter clear in the cycle it counts
      - the event is kept
    * - an IRQ_STATUS clear in the cycle of its event

@@ -82,7 +82,7 @@ module mfh_ts_servo
   logic signed    [DIFF_W-1:0] pd_q;
   logic                        pd_valid_q;
   logic           [ RUN_W-1:0] pd_run_q;  // outliers in a row
-  logic                        enable_seen_q;
+  logic                        enable_seen_q;  // SERVO_EN set since the last enable rule
 
   // WORKING REGISTERS
   mfh_ts_sample_t              sample_q;
@@ -395,10 +395,14 @@ module mfh_ts_servo
   mfh_ts_last_t                    last_q;
   mfh_ts_last_t                    last_d;
   logic          [TS_COUNTERS-1:0] events;
+  logic                            enable_hold;
   logic          [      RUN_W-1:0] pd_run_next;
   logic          [      RUN_W-1:0] lock_target;
 
   assign commit      = (phase_q == PH_COMMIT) && !stale;
+  // An enabled sample sees SERVO_EN as it read at its start, so the enable
+  // rule waits for the sample's last cycle and then acts after it.
+  assign enable_hold = enable_q && (phase_q != PH_IDLE) && (phase_d != PH_IDLE);
   assign step_valid  = commit && do_step;
   assign pd_run_next = (pd_run_q == RUN_MAX) ? RUN_MAX : pd_run_q + RUN_W'(1);
   assign lock_target = (cfg_i.lock_count == '0) ? RUN_W'(1) : cfg_i.lock_count;
@@ -502,9 +506,9 @@ module mfh_ts_servo
     // SOFTWARE MODE
     // The lock run is not read in FREE_RUN, because the next acting offset
     // steps and clears it, so it is left as it is here.
-    if (!cfg_i.servo_en) begin
+    if (!enable_hold && !cfg_i.servo_en) begin
       state_d = SERVO_FREE_RUN;
-    end else if (!enable_seen_q) begin
+    end else if (!enable_hold && !enable_seen_q) begin
       integral_d = rate_d;
       state_d    = SERVO_FREE_RUN;
     end
@@ -532,7 +536,7 @@ module mfh_ts_servo
       pd_q          <= pd_d;
       pd_valid_q    <= pd_valid_d;
       pd_run_q      <= pd_run_d;
-      enable_seen_q <= cfg_i.servo_en;
+      enable_seen_q <= cfg_i.servo_en && (enable_seen_q || !enable_hold);
       last_q        <= last_d;
       new_sample_o  <= commit;
       cnt_ev_o      <= events;

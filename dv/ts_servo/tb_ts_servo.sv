@@ -144,6 +144,7 @@ module tb_ts_servo;
   bit write_prev;
   logic [RATE_W-1:0] wdata_prev;
   bit enable_prev2;
+  bit enable_gap;  // SERVO_EN read 0 while an enabled sample was processed
 
   // OBSERVATIONS
   longint cycle = 0;
@@ -194,6 +195,7 @@ module tb_ts_servo;
     write_prev        = 0;
     wdata_prev        = '0;
     enable_prev2      = 0;
+    enable_gap        = 0;
     sample_steps      = 0;
   endtask
 
@@ -404,13 +406,20 @@ module tb_ts_servo;
       m_state = SERVO_HOLDOVER;
       m_rate  = m_integral;
     end
-    if (!cfg_prev.servo_en) begin
-      m_state = SERVO_FREE_RUN;
-      m_run   = 0;
-    end else if (!enable_prev2) begin
-      m_integral = m_rate;
-      m_state    = SERVO_FREE_RUN;
-      m_run      = 0;
+    // A sample that read SERVO_EN set acts as an enabled servo until its
+    // last cycle, and the enable acts after it there.
+    if (busy && current.enable && (current.popped < cycle - 1)) begin
+      if (!cfg_prev.servo_en) enable_gap = 1;
+    end else begin
+      if (!cfg_prev.servo_en) begin
+        m_state = SERVO_FREE_RUN;
+        m_run   = 0;
+      end else if (!enable_prev2 || enable_gap) begin
+        m_integral = m_rate;
+        m_state    = SERVO_FREE_RUN;
+        m_run      = 0;
+      end
+      enable_gap = 0;
     end
     if (write_prev) begin
       bit hit = 0;

@@ -523,6 +523,54 @@ task automatic test_software_mode();
   end_test("servo_software_mode");
 endtask
 
+// SERVO_EN cleared at points through a sample's processing. The sample acts
+// as an enabled servo in the state it found, and FREE_RUN follows it.
+task automatic test_enable_mid_sample();
+  mfh_ts_cfg_t c = base_cfg(1);
+  c.step_en = 1'b1;
+  begin_test(c);
+  for (int delay = 1; delay < 48; delay += 3) begin
+    int unsigned steps;
+    logic signed [RATE_W-1:0] rate_before;
+    cfg.servo_en = 1'b1;
+    tick(2);
+    acquire(5000 * NS);
+    send(SAMPLE_MS, 5000 * NS + 2 * NS);
+    check(state == SERVO_ACQUIRE, "not in ACQUIRE before the clear");
+    steps  = steps_seen;
+    rate_before = rate;
+    put(make_sample(SAMPLE_MS, 5000 * NS - 19_661));
+    tick(delay);
+    cfg.servo_en = 1'b0;
+    wait_idle();
+    check(steps_seen == steps, $sformatf("PHC stepped, SERVO_EN cleared %0d cycles in", delay));
+    check(rate != rate_before, $sformatf("no PI update, SERVO_EN cleared %0d cycles in", delay));
+    check(state == SERVO_FREE_RUN, "not FREE_RUN after the sample");
+  end
+
+  // Cleared and set again within one sample: the sample acts, then the
+  // servo starts again from its rate
+  for (int delay = 2; delay < 40; delay += 7) begin
+    int unsigned steps;
+    cfg.servo_en = 1'b1;
+    tick(2);
+    acquire(5000 * NS);
+    send(SAMPLE_MS, 5000 * NS + 2 * NS);
+    steps = steps_seen;
+    put(make_sample(SAMPLE_MS, 5000 * NS + 3 * NS));
+    tick(delay);
+    cfg.servo_en = 1'b0;
+    tick(3);
+    cfg.servo_en = 1'b1;
+    wait_idle();
+    check(steps_seen == steps, "PHC stepped with SERVO_EN cleared and set within the sample");
+    check(state == SERVO_FREE_RUN && m_integral == m_rate && rate != 0, "no restart after the sample");
+    send(SAMPLE_MS, 5000 * NS + 3 * NS);
+    check(steps_seen == steps + 1, "no step after the restart");
+  end
+  end_test("servo_enable_mid_sample");
+endtask
+
 task automatic test_far_start();
   mfh_ts_cfg_t c = base_cfg(1);
   int unsigned far = seen_count[CNT_FAR_SAMPLE];
@@ -774,6 +822,7 @@ initial begin
   test_lock();
   test_holdover();
   test_software_mode();
+  test_enable_mid_sample();
   test_far_start();
   test_epoch();
   test_overrun();
