@@ -1,6 +1,7 @@
 rtl/mfh_pkg.sv
 rtl/mfh_ts_pkg.sv
 rtl/mfh_rst_sync.sv
+rtl/mfh_bit_sync.sv
 rtl/mfh_counters.sv
 rtl/mfh_ts_phc.sv
 rtl/mfh_ts_interp.sv

@@ -29,6 +29,7 @@ module mfh_ts_top
     input  logic                 s_axis_tuser_i,
     input  logic                 s_axis_tvalid_i,
     output logic                 s_axis_tready_o,
+    input  logic                 s_axis_rst_ni,    // reset of the scheduler that drives s_axis
 
     // MAC transmit
     output logic              [TS_BEAT_W-1:0] m_axis_tdata_o,
@@ -62,6 +63,28 @@ module mfh_ts_top
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
+  );
+
+  // SCHEDULER RESET
+  // The reset synchronizer keeps a pulse shorter than a cycle. Its output
+  // falls at once, so it passes a bit synchronizer before the merge, which
+  // keeps running, uses it as data.
+  logic egress_rst_n;
+  logic egress_run;
+
+  mfh_rst_sync u_egress_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(s_axis_rst_ni),
+      .rst_no(egress_rst_n)
+  );
+
+  mfh_bit_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_egress_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   (egress_rst_n),
+      .q_o   (egress_run)
   );
 
   // REGISTERS
@@ -203,6 +226,7 @@ module mfh_ts_top
       .s_axis_tuser_i (s_axis_tuser_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready_o),
+      .egress_run_i   (egress_run),
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tkeep_o (m_axis_tkeep_o),
       .m_axis_tlast_o (m_axis_tlast_o),
@@ -271,6 +295,11 @@ module mfh_ts_top
   `MFH_ASSERT_KNOWN(TimeOutputsKnown, {time_bus_o, time_ns_o, time_step_o, pps_o, lock_o}, clk_i,
                     rst_n)
   `MFH_ASSERT_NEVER(ThreeSources, |over_two, clk_i, rst_n)
+  // The scheduler holds an offered beat until it is taken, or until its own reset
+  `MFH_ASSERT(EgressHeld, $past(s_axis_tvalid_i && !s_axis_tready_o && egress_rst_n)
+                          && egress_rst_n |-> s_axis_tvalid_i && $stable
+                          ({s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i, s_axis_tuser_i}),
+              clk_i, rst_n)
   // A servo step of the current epoch that software's command meets is
   // counted as dropped in the next cycle, and the servo finishes its sample
   logic servo_step_current;

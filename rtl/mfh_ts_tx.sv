@@ -13,6 +13,7 @@ module mfh_ts_tx
     input  logic                 s_axis_tuser_i,   // discard
     input  logic                 s_axis_tvalid_i,
     output logic                 s_axis_tready_o,
+    input  logic                 egress_run_i,     // the scheduler is out of reset, synchronized
 
     // MAC transmit
     output logic              [TS_BEAT_W-1:0] m_axis_tdata_o,
@@ -113,8 +114,11 @@ module mfh_ts_tx
   // egress beat offered then waits. Ready comes from registers only.
   logic                            active_q;  // out of reset, so ready may rise
   logic                            between_q;  // the last egress beat taken was a last beat
+  logic                            cut_q;  // the scheduler was reset inside a frame not yet closed
   logic                            skid_valid_q;
   logic                            can_take;
+  logic                            close_due;
+  logic                            send_close;
   logic                            take_egress;
   logic                            in_valid;
   logic            [TS_BEAT_W-1:0] in_data;
@@ -122,11 +126,16 @@ module mfh_ts_tx
   logic                            in_last;
   mfh_ts_tx_user_t                 in_user;
 
+  // A frame cut by a reset of the scheduler is ended by one beat of the
+  // merge's own, with no bytes and the discard bit. It is latched, because
+  // the scheduler may leave reset before the merge has room for that beat.
   assign can_take        = active_q && !skid_valid_q;
+  assign close_due       = cut_q || (!egress_run_i && !between_q);
+  assign send_close      = can_take && close_due;
   assign send_dreq       = can_take && between_q && pending_q;
-  assign s_axis_tready_o = can_take && !(between_q && pending_q);
+  assign s_axis_tready_o = can_take && egress_run_i && !cut_q && !(between_q && pending_q);
   assign take_egress     = s_axis_tvalid_i && s_axis_tready_o;
-  assign in_valid        = send_dreq || take_egress;
+  assign in_valid        = send_dreq || send_close || take_egress;
 
   always_comb begin
     if (send_dreq) begin
@@ -134,6 +143,13 @@ module mfh_ts_tx
       in_keep = dreq_keep;
       in_last = 1'b1;
       in_user = dreq_user;
+    end else if (send_close) begin
+      in_data         = '0;
+      in_keep         = '0;
+      in_last         = 1'b1;
+      in_user.ts_req  = 1'b0;
+      in_user.tag     = '0;
+      in_user.discard = 1'b1;
     end else begin
       in_data         = s_axis_tdata_i;
       in_keep         = s_axis_tkeep_i;
@@ -148,9 +164,12 @@ module mfh_ts_tx
     if (!rst_ni) begin
       active_q  <= 1'b0;
       between_q <= 1'b1;
+      cut_q     <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      if (take_egress) between_q <= s_axis_tlast_i;
+      if (send_close) between_q <= 1'b1;
+      else if (take_egress) between_q <= s_axis_tlast_i;
+      cut_q <= close_due && !send_close;
     end
   end
 
@@ -291,7 +310,9 @@ module mfh_ts_tx
   `MFH_ASSERT(OutHeld, $past(m_axis_tvalid_o && !m_axis_tready_i) |-> m_axis_tvalid_o && $stable
                        ({m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o}), clk_i,
               rst_ni)
-  `MFH_ASSERT(InHeld, $past(s_axis_tvalid_i && !s_axis_tready_o) |-> s_axis_tvalid_i && $stable
+  // The scheduler may withdraw a beat when it is reset, before the merge sees
+  // that reset. The top level checks the whole rule.
+  `MFH_ASSERT(InHeld, $past(s_axis_tvalid_i && !s_axis_tready_o) && s_axis_tvalid_i |-> $stable
                       ({s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i, s_axis_tuser_i}), clk_i,
               rst_ni)
   `MFH_ASSERT(ReadyOnlyWithRoom, !s_axis_tready_o || !skid_valid_q, clk_i, rst_ni)
@@ -302,6 +323,9 @@ module mfh_ts_tx
               !(skid_valid_q && skid_user_q.ts_req) || (egress_out ? out_last_q : m_between_q),
               clk_i, rst_ni)
   `MFH_ASSERT(FrameStateTracked, between_q == between_expected, clk_i, rst_ni)
+  `MFH_ASSERT(NoTakeInSchedulerReset, !s_axis_tready_o || egress_run_i, clk_i, rst_ni)
+  `MFH_ASSERT(CloseOnlyInFrame, !send_close || !between_q, clk_i, rst_ni)
+  `MFH_ASSERT(CutOnlyInFrame, !cut_q || !between_q, clk_i, rst_ni)
   `MFH_ASSERT(EgressUntagged,
               !m_axis_tvalid_o || m_axis_tuser_o.ts_req || (m_axis_tuser_o.tag == '0), clk_i,
               rst_ni)

@@ -150,6 +150,7 @@ module mfh_gls_ts_tb;
       .s_axis_tuser_i (s_axis_tuser_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready_o),
+      .s_axis_rst_ni  (rst_ni),
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tkeep_o (m_axis_tkeep_o),
       .m_axis_tlast_o (m_axis_tlast_o),

@@ -93,6 +93,7 @@ module mfh_ts_int_tb;
       .s_axis_tuser_i (tb.m_axis_tuser_o),
       .s_axis_tvalid_i(tb.m_axis_tvalid_o),
       .s_axis_tready_o(ts_s_tready),
+      .s_axis_rst_ni  (tb.rst_ni),
       .m_axis_tdata_o (tsif.m_axis_tdata_o),
       .m_axis_tkeep_o (tsif.m_axis_tkeep_o),
       .m_axis_tlast_o (tsif.m_axis_tlast_o),

@@ -41,6 +41,7 @@ module tb_ts_rxtx;
   logic                                s_tuser;
   logic                                s_tvalid;
   logic                                s_tready;
+  logic                                egress_run;  // the scheduler is out of reset, synchronized
   logic              [  TS_BEAT_W-1:0] m_tdata;
   logic              [  TS_KEEP_W-1:0] m_tkeep;
   logic                                m_tlast;
@@ -80,6 +81,7 @@ module tb_ts_rxtx;
       .s_axis_tuser_i (s_tuser),
       .s_axis_tvalid_i(s_tvalid),
       .s_axis_tready_o(s_tready),
+      .egress_run_i   (egress_run),
       .m_axis_tdata_o (m_tdata),
       .m_axis_tkeep_o (m_tkeep),
       .m_axis_tlast_o (m_tlast),
@@ -110,6 +112,8 @@ module tb_ts_rxtx;
       .s_axis_tuser_i (s_tuser),
       .s_axis_tvalid_i(s_tvalid),
       .s_axis_tready_i(s_tready),
+      .egress_run_i   (egress_run),
+      .close_i        (u_tx.send_close),
       .m_axis_tdata_i (m_tdata),
       .m_axis_tkeep_i (m_tkeep),
       .m_axis_tlast_i (m_tlast),
@@ -124,7 +128,9 @@ module tb_ts_rxtx;
       .track_keep_o   (),
       .track_last_o   (),
       .track_discard_o(),
-      .m_between_o    ()
+      .m_between_o    (),
+      .in_between_o   (),
+      .cut_o          ()
   );
 
   // ERRORS
@@ -596,16 +602,22 @@ module tb_ts_rxtx;
   int tx_gap_pct;
   int tx_ready_pct;
   bit s_taken;
+  bit sched_reset;  // the scheduler is in reset, drops its frame and offers nothing
 
   always @(negedge clk) begin
     bit ready_before;
+    if (sched_reset) begin
+      s_taken  = 1'b0;
+      s_tvalid = 1'b0;
+      tx_frame = null;
+    end
     if (s_taken) begin
       s_taken = 1'b0;
       tx_beat++;
       if (tx_beat == tx_frame.data.size()) tx_frame = null;
       s_tvalid = 1'b0;
     end
-    if (!s_tvalid) begin
+    if (!s_tvalid && !sched_reset) begin
       if (tx_frame == null && tx_queue.size() != 0) begin
         tx_frame = tx_queue.pop_front();
         tx_beat  = 0;
@@ -648,7 +660,22 @@ module tb_ts_rxtx;
   always @(posedge clk) reset_age <= rst_n ? reset_age + 1 : 0;
   bit expect_vlan_dreq;
 
+  // A frame open at the merge's input when the merge sees the scheduler's
+  // reset is ended by a beat with no bytes, last and discard set, and a
+  // Delay_Req waiting for that frame follows it.
+  int closes;
+  int closes_seen;  // beats with no bytes at the MAC, which only a close gives here
+
   function automatic void tx_monitor();
+    if (!egress_run && !in_between) begin
+      foreach (dreq_expect[index]) begin
+        if (dreq_expect[index].position > in_egress) dreq_expect[index].position = in_egress + 1;
+      end
+      tx_expect.push_back('{'0, '0, 1'b1, 1'b1});
+      in_egress++;
+      in_between = 1'b1;
+      closes++;
+    end
     if (s_tvalid && s_tready) begin
       tx_expect.push_back('{s_tdata, s_tkeep, s_tlast, s_tuser});
       in_egress++;
@@ -669,7 +696,7 @@ module tb_ts_rxtx;
       bubbles++;
       error("no beat for the MAC although the scheduler offered one in the cycle before");
     end
-    offered_before = s_tvalid;
+    offered_before = s_tvalid && egress_run;
     if (m_tvalid && m_tready) begin
       if (m_tuser.ts_req) check_dreq();
       else check_egress();
@@ -698,6 +725,7 @@ module tb_ts_rxtx;
     end
     out_egress++;
     out_between = m_tlast;
+    if (m_tkeep == '0) closes_seen++;
   endfunction
 
   function automatic void check_dreq();
@@ -852,6 +880,8 @@ module tb_ts_rxtx;
     dreq_sent = 0;
     dreq_counted = 0;
     bubbles = 0;
+    closes = 0;
+    closes_seen = 0;
   endtask
 
   task automatic end_test(string name, string detail = "");

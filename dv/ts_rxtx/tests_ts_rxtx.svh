@@ -478,6 +478,71 @@ task automatic test_tx_reset();
   end_test("tx_reset_mid_frame");
 endtask
 
+// SCHEDULER RESET
+// The scheduler drops its frame at once when it is reset. The merge sees the
+// reset on egress_run_i some cycles later and sees its end some cycles after
+// the scheduler, as through the synchronizers of mfh_ts_top.
+task automatic sched_reset_begin(int unsigned lag);
+  @(posedge clk);
+  #0.5;
+  sched_reset = 1'b1;
+  repeat (lag) @(posedge clk);
+  #0.5;
+  egress_run = 1'b0;
+endtask
+
+task automatic sched_reset_end(int unsigned lag);
+  @(posedge clk);
+  #0.5;
+  sched_reset = 1'b0;
+  repeat (lag) @(posedge clk);
+  #0.5;
+  egress_run = 1'b1;
+endtask
+
+task automatic test_tx_sched_reset();
+  TxFrame jumbo;
+  int unsigned sent;
+  begin_test();
+  randomize_cfg(1'b0);
+
+  // A 141-beat frame cut after 40 beats, a Delay_Req in the next cycle, the
+  // scheduler idle for 20,000 cycles, then a 3-beat frame
+  jumbo = random_tx_frame(141);
+  tx_send(jumbo);
+  while (!(tx_frame == jumbo && tx_beat >= 40)) @(posedge clk);
+  sched_reset_begin(2);
+  dreq_pulse(16'h0AAA);
+  repeat (20_000) @(posedge clk);
+  if (closes_seen != 1) error("the cut frame was not closed");
+  if (dreq_sent != 1) error("no Delay_Req while the scheduler was in reset");
+  sched_reset_end(2);
+  tx_send(random_tx_frame(3));
+  tx_drain();
+
+  // Cuts at any beat, with backpressure, short resets and Delay_Reqs around
+  for (int round = 0; round < 60; round++) begin
+    TxFrame frame = random_tx_frame(pick(1, 12));
+    tx_ready_pct = (round % 3 == 0) ? 100 : pick(5, 90);
+    tx_gap_pct = (round % 4 == 0) ? 0 : pick(0, 30);
+    tx_send(frame);
+    tx_random_traffic(pick(0, 2));
+    sent = pick(0, frame.data.size() - 1);
+    while (!(tx_frame == frame && tx_beat >= sent) && tx_queue.size() != 0) @(posedge clk);
+    if (chance(50)) dreq_pulse(SEQ_W'(round));
+    sched_reset_begin(pick(0, 2));
+    if (chance(30)) dreq_pulse(SEQ_W'(1000 + round));
+    repeat (pick(0, 20)) @(posedge clk);
+    sched_reset_end(pick(0, 2));
+    tx_random_traffic(pick(1, 3));
+    if (chance(30)) dreq_pulse(SEQ_W'(2000 + round));
+    tx_drain();
+  end
+  if (closes_seen != closes) error($sformatf("%0d frames closed, expected %0d", closes_seen, closes));
+  end_test("tx_scheduler_reset_mid_frame", $sformatf(" (%0d frames closed, %0d Delay_Reqs)", closes,
+                                                      dreq_sent));
+endtask
+
 // RUN
 initial begin
   void'($urandom(SEED));
@@ -490,6 +555,8 @@ initial begin
   dreq_seq = '0;
   s_tvalid = 1'b0;
   s_taken = 1'b0;
+  sched_reset = 1'b0;
+  egress_run = 1'b1;
   m_tready = 1'b0;
   in_between = 1'b1;
   out_between = 1'b1;
@@ -518,6 +585,7 @@ initial begin
   test_tx_dreq_contents(1'b1, "tx_dreq_contents_tagged");
   test_tx_reports();
   test_tx_reset();
+  test_tx_sched_reset();
 
   print_totals();
   $finish;

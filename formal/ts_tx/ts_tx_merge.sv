@@ -10,6 +10,7 @@ module ts_tx_merge
     input logic                              s_axis_tlast_i,
     input logic                              s_axis_tuser_i,
     input logic                              s_axis_tvalid_i,
+    input logic                              egress_run_i,
     input logic                              m_axis_tready_i,
     input logic                              tx_ts_valid_i,
     input mfh_ts_tx_report_t                 tx_ts_i,
@@ -48,6 +49,7 @@ module ts_tx_merge
       .s_axis_tuser_i (s_axis_tuser_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_o(s_axis_tready),
+      .egress_run_i   (egress_run_i),
       .m_axis_tdata_o (m_axis_tdata),
       .m_axis_tkeep_o (m_axis_tkeep),
       .m_axis_tlast_o (m_axis_tlast),
@@ -64,7 +66,8 @@ module ts_tx_merge
   );
 
   // The scheduler holds an offered beat until it is taken, as AXI4-Stream
-  // requires and as the merge asserts
+  // requires and as the merge asserts. It may withdraw the beat when it is
+  // reset, which the merge sees only later, so the beat may go at any time.
   logic                 waiting_q;
   logic [TS_BEAT_W-1:0] wait_data_q;
   logic [TS_KEEP_W-1:0] wait_keep_q;
@@ -80,8 +83,8 @@ module ts_tx_merge
   end
 
   OfferHeld :
-  assume property (@(posedge clk_i) (init_q || !waiting_q || (s_axis_tvalid_i
-      && (s_axis_tdata_i == wait_data_q) && (s_axis_tkeep_i == wait_keep_q)
+  assume property (@(posedge clk_i) (init_q || !waiting_q || !s_axis_tvalid_i || (
+      (s_axis_tdata_i == wait_data_q) && (s_axis_tkeep_i == wait_keep_q)
       && (s_axis_tlast_i == wait_last_q) && (s_axis_tuser_i == wait_user_q))));
 
   // CHECKER
@@ -93,6 +96,8 @@ module ts_tx_merge
   logic                 track_last;
   logic                 track_discard;
   logic                 m_between;
+  logic                 in_between;
+  logic                 cut;
 
   ts_tx_order_check u_check (
       .clk_i          (clk_i),
@@ -103,6 +108,8 @@ module ts_tx_merge
       .s_axis_tuser_i (s_axis_tuser_i),
       .s_axis_tvalid_i(s_axis_tvalid_i),
       .s_axis_tready_i(s_axis_tready),
+      .egress_run_i   (egress_run_i),
+      .close_i        (dut.send_close),
       .m_axis_tdata_i (m_axis_tdata),
       .m_axis_tkeep_i (m_axis_tkeep),
       .m_axis_tlast_i (m_axis_tlast),
@@ -117,7 +124,9 @@ module ts_tx_merge
       .track_keep_o   (track_keep),
       .track_last_o   (track_last),
       .track_discard_o(track_discard),
-      .m_between_o    (m_between)
+      .m_between_o    (m_between),
+      .in_between_o   (in_between),
+      .cut_o          (cut)
   );
 
   // The properties are reached: a watched beat leaves behind another and
@@ -132,6 +141,22 @@ module ts_tx_merge
   CoverDelayReqAfterFrame :
   cover property (@(posedge clk_i) (rst_ni && dut.skid_valid_q && dut.skid_user_q.ts_req
       && dut.out_valid_q && !dut.out_user_q.ts_req && dut.out_last_q));
+  CoverWatchedClose :
+  cover property (@(posedge clk_i) (rst_ni && track_valid && (track_ahead == 2'd0)
+      && m_axis_tvalid && m_axis_tready_i && !m_axis_tuser.ts_req && (m_axis_tkeep == '0)
+      && m_axis_tlast && m_axis_tuser.discard && (track_keep == '0) && track_discard));
+  CoverDelayReqAfterClose :
+  cover property (@(posedge clk_i) (rst_ni && dut.skid_valid_q && dut.skid_user_q.ts_req
+      && dut.out_valid_q && !dut.out_user_q.ts_req && dut.out_user_q.discard
+      && (dut.out_keep_q == '0) && !egress_run_i));
+
+  // A cut frame is closed in the first cycle the merge has room for a beat
+  always_comb begin
+    if (rst_ni) begin
+      CloseWithRoom : assert (!((cut || (!egress_run_i && !in_between)) && dut.can_take)
+                              || dut.send_close);
+    end
+  end
 
   // INDUCTION STRENGTHENING
   // The checker's count and watched beat match the two registers of the
@@ -150,6 +175,8 @@ module ts_tx_merge
     held_ok &= !dut.skid_valid_q || dut.out_valid_q;
     held_ok &= dut.between_q == (skid_egress ? dut.skid_last_q :
                                  out_egress ? dut.out_last_q : m_between);
+    held_ok &= (dut.between_q == in_between) && (dut.cut_q == cut);
+    held_ok &= !dut.cut_q || !dut.between_q;
     held_ok &= !(dut.out_valid_q && dut.out_user_q.ts_req) || (m_between && dut.out_last_q);
     held_ok &= !(dut.skid_valid_q && dut.skid_user_q.ts_req) ||
         ((out_egress ? dut.out_last_q : m_between) && dut.skid_last_q);

@@ -11,6 +11,10 @@ module ts_tx_order_check
     input logic                 s_axis_tuser_i,
     input logic                 s_axis_tvalid_i,
     input logic                 s_axis_tready_i,
+    input logic                 egress_run_i,
+
+    // The merge ends a frame cut by the scheduler's reset with a beat of its own
+    input logic close_i,
 
     input logic            [TS_BEAT_W-1:0] m_axis_tdata_i,
     input logic            [TS_KEEP_W-1:0] m_axis_tkeep_i,
@@ -29,7 +33,9 @@ module ts_tx_order_check
     output logic [TS_KEEP_W-1:0] track_keep_o,
     output logic                 track_last_o,
     output logic                 track_discard_o,
-    output logic                 m_between_o
+    output logic                 m_between_o,
+    output logic                 in_between_o,
+    output logic                 cut_o
 );
 
   localparam int unsigned HELD_MAX = 2;  // output register and skid buffer
@@ -37,10 +43,32 @@ module ts_tx_order_check
   logic take_in;
   logic take_out;
   logic take_dreq;
+  logic take_beat;  // an egress beat or a closing beat enters the merge
 
   assign take_in   = s_axis_tvalid_i && s_axis_tready_i;
   assign take_out  = m_axis_tvalid_i && m_axis_tready_i && !m_axis_tuser_i.ts_req;
   assign take_dreq = m_axis_tvalid_i && m_axis_tready_i && m_axis_tuser_i.ts_req;
+  assign take_beat = take_in || close_i;
+
+  // FRAME STATE OF THE INPUT
+  // A frame is open from its first beat taken to its last. One open while
+  // egress_run_i is low is cut, and stays so until the merge closes it.
+  logic in_between_q;
+  logic cut_q;
+  logic close_due;
+
+  assign close_due = cut_q || (!egress_run_i && !in_between_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_between_q <= 1'b1;
+      cut_q        <= 1'b0;
+    end else begin
+      if (close_i) in_between_q <= 1'b1;
+      else if (take_in) in_between_q <= s_axis_tlast_i;
+      cut_q <= close_due && !close_i;
+    end
+  end
 
   // EGRESS BEATS HELD
   logic [1:0] inflight_q;
@@ -49,7 +77,7 @@ module ts_tx_order_check
     if (!rst_ni) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + 2'(take_in) - 2'(take_out);
+      inflight_q <= inflight_q + 2'(take_beat) - 2'(take_out);
     end
   end
 
@@ -73,18 +101,19 @@ module ts_tx_order_check
     end else if (track_q) begin
       if (track_leaves) track_q <= 1'b0;
       else if (take_out) ahead_q <= ahead_q - 2'd1;
-    end else if (take_in && track_i) begin
+    end else if (take_beat && track_i) begin
       track_q <= 1'b1;
       ahead_q <= inflight_q - 2'(take_out);
     end
   end
 
+  // A closing beat carries no bytes, and its last and discard bits are set
   always_ff @(posedge clk_i) begin
-    if (!track_q && take_in && track_i) begin
-      data_q    <= s_axis_tdata_i;
-      keep_q    <= s_axis_tkeep_i;
-      last_q    <= s_axis_tlast_i;
-      discard_q <= s_axis_tuser_i;
+    if (!track_q && take_beat && track_i) begin
+      data_q    <= close_i ? '0 : s_axis_tdata_i;
+      keep_q    <= close_i ? '0 : s_axis_tkeep_i;
+      last_q    <= close_i || s_axis_tlast_i;
+      discard_q <= close_i || s_axis_tuser_i;
     end
   end
 
@@ -115,6 +144,10 @@ module ts_tx_order_check
       WatchedInOrder : assert (!track_leaves || beat_matches);
       DelayReqBetweenFrames : assert (!take_dreq || m_between_q);
       DelayReqOneBeat : assert (!take_dreq || m_axis_tlast_i);
+      CloseOnlyWhenCut : assert (!close_i || close_due);
+      NoBeatIntoCutFrame : assert (!(take_in && close_due));
+      NoBeatInSchedulerReset : assert (!take_in || egress_run_i);
+      OneEntryPerCycle : assert (!(take_in && close_i));
     end
   end
 `else
@@ -130,6 +163,14 @@ module ts_tx_order_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_dreq |-> m_between_q);
   DelayReqOneBeat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_dreq |-> m_axis_tlast_i);
+  CloseOnlyWhenCut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_i |-> close_due);
+  NoBeatIntoCutFrame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_in |-> !close_due);
+  NoBeatInSchedulerReset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_in |-> egress_run_i);
+  OneEntryPerCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_in && close_i));
 `endif
 
   assign inflight_o      = inflight_q;
@@ -140,5 +181,7 @@ module ts_tx_order_check
   assign track_last_o    = last_q;
   assign track_discard_o = discard_q;
   assign m_between_o     = m_between_q;
+  assign in_between_o    = in_between_q;
+  assign cut_o           = cut_q;
 
 endmodule
