@@ -63,7 +63,10 @@ schedules nothing until software sets it. A frame whose beats straddle the
 reset is not recognised. The first beat taken after reset starts a new frame.
 Reset also frees every UL context and slot, ends a UL frame on the transmit
 port at once without a last beat, empties the pacer's bucket and sets every
-stream's egress sequence to 0. A combiner beat in the first cycle after reset
+stream's egress sequence to 0. A time-sync core placed between the transmit
+port and the MAC sees this reset on its ``s_axis_rst_ni`` and ends such a
+frame towards the MAC with a last beat that has the discard bit set (Time-sync
+core interface specification, Transmit merge). A combiner beat in the first cycle after reset
 is taken, and one with ``comb_first_i`` starts a symbol.
 
 Ports

@@ -1019,6 +1019,25 @@ of the UL contexts, the scheduler, the egress, the PTP exchange and the
 servo were written by the authors of those units from the specification, so
 they are not independent of the design in the way the top-level model is.
 
+Three unit tests cover cases that the top-level benches did not reach:
+
+- ``ingress_empty_last_beat`` sends U-plane packets of 2, 6, 10 and 14 PRBs
+  whose data fill whole beats and end on one more beat with ``tkeep`` 0,
+  which are accepted, and wrong lengths and a header-only frame with an
+  empty last beat, which are malformed. The random ingress tests end one in
+  four of the packets whose data fill whole beats on an empty beat.
+- ``servo_enable_mid_sample`` clears ``SERVO_EN`` at 16 points through the
+  processing of a near ms found in ACQUIRE with ``STEP_EN`` set, and checks
+  that the PHC does not step, the PI acts and FREE_RUN follows. It also
+  clears and sets the bit again within one sample, after which the servo
+  starts again from its rate.
+- ``tx_scheduler_reset_mid_frame`` resets the scheduler model after 40 beats
+  of a 141-beat frame with a Delay_Req raised in the next cycle, holds it for
+  20,000 cycles and then sends a 3-beat frame. It then cuts 60 frames at
+  random beats under backpressure, with short resets and Delay_Reqs around
+  them. The cut frame must end with the closing beat, the Delay_Req must
+  leave during the reset, and the next frame must pass as a frame of its own.
+
 .. list-table::
    :header-rows: 1
 
@@ -1036,7 +1055,7 @@ they are not independent of the design in the way the top-level model is.
      - pass
    * - ingress with the section table
      - ``make test-ingress``
-     - 17
+     - 18
      - pass
    * - play-out
      - ``make test-playout``
@@ -1060,7 +1079,11 @@ they are not independent of the design in the way the top-level model is.
      - pass
    * - PTP servo
      - ``make test-ts-servo``
-     - 18
+     - 19
+     - pass
+   * - PTP RX tap and TX merge, with the order check of the merge proof
+     - ``make test-ts-rxtx``
+     - 20
      - pass
    * - PHC, with the servo's step checks, and the core's registers
      - ``make test-ts-phc``

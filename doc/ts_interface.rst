@@ -127,6 +127,18 @@ frame of its own. A frame whose beats straddle the reset on the RX tap is
 not recognised, and the first beat after reset starts a new frame. An APB
 access in the first cycle after reset is served.
 
+The scheduler that drives ``s_axis`` has a reset of its own, which the core
+takes on ``s_axis_rst_ni`` (the scheduler's ``rst_ni``). It is caught by a
+reset synchronizer, so that a pulse shorter than a cycle counts as low in the
+cycle it falls in, and passed to the merge through a two-stage bit
+synchronizer. With ``t`` the first cycle in which ``s_axis_rst_ni`` is low,
+the merge sees the reset from cycle ``t + 2``. With ``f`` the scheduler's
+first cycle after its reset, the merge sees the reset end in cycle ``f + 2``.
+What the merge does in between is given under Transmit merge. A reset of the
+core alone does not reset the scheduler's side, and the scheduler's reset
+alone leaves every other part of the core running. A core used without a
+scheduler ties ``s_axis_rst_ni`` to ``rst_ni``.
+
 Ports
 -----
 
@@ -238,6 +250,10 @@ Ports
      - out
      - 1
      - beat taken when both are high
+   * - ``s_axis_rst_ni``
+     - in
+     - 1
+     - asynchronous reset of the scheduler that drives ``s_axis``, active low
 
 .. list-table:: MAC transmit
    :header-rows: 1
@@ -465,8 +481,8 @@ Its beats keep their order, data, ``tkeep``, ``tlast`` and discard bit, with
 ``tuser.ts_req = 0`` and ``tuser.tag = 0``.
 
 A Delay_Req is one beat and is placed only between egress frames. The merge
-is between frames after reset and after it has taken an input beat with
-``s_axis_tlast_i``. In a cycle in which the merge is between frames, can
+is between frames after reset, after it has taken an input beat with
+``s_axis_tlast_i`` and after it has sent a closing beat (below). In a cycle in which the merge is between frames, can
 take a beat, and holds a pending Delay_Req, it sends the Delay_Req and takes
 no egress beat (``s_axis_tready_o`` is 0 in that cycle). So a Delay_Req that
 becomes pending while no frame is in progress goes first, also when an
@@ -514,6 +530,27 @@ set:
 has ``ts_req = 1``, ``tag`` equal to the sequenceId and ``discard = 0``. The
 MAC appends the FCS. ``DELAY_REQ_TX`` counts the Delay_Req in the cycle the
 MAC takes it.
+
+Scheduler reset
+~~~~~~~~~~~~~~~
+
+While the merge sees the scheduler in reset (see Clock and reset),
+``s_axis_tready_o`` is 0 and no egress beat is taken. The scheduler ends its
+frame in reset without a last beat. When the merge sees the reset while it
+is inside an egress frame (it has taken a first beat and not yet the last
+one), it ends that frame with a closing beat of its own. The closing beat
+has ``tdata`` 0, ``tkeep`` 0, ``tlast`` 1 and ``tuser`` with ``ts_req = 0``,
+``tag = 0`` and ``discard = 1``, so the MAC discards the cut frame. Every
+beat taken before the reset reaches the MAC unchanged and in order ahead of
+the closing beat.
+
+The closing beat enters the merge in the first cycle from ``t + 2`` on in
+which the merge's skid buffer is empty. With ``m_axis_tready_i`` high
+throughout, it is therefore offered on ``m_axis`` from cycle ``t + 3``. It goes also when the reset has ended before the merge had
+room, and the scheduler's first beat after its reset waits until it has
+gone. The merge is then between frames, so a pending Delay_Req goes next,
+and the scheduler's next frame is a frame of its own. A scheduler reset
+between frames sends no beat, and Delay_Reqs leave as usual while it lasts.
 
 The MAC returns a report on ``tx_ts_valid_i`` for every frame that requested
 a timestamp and reached the line. ``t3`` is formed from it as above and
@@ -1265,6 +1302,14 @@ Concurrent requests
      - the Delay_Req goes first, the egress beat waits one cycle
    * - Delay_Req due during a frame
      - it follows that frame's last beat
+   * - Delay_Req due during a frame that the scheduler's reset cuts
+     - it follows the closing beat
+   * - the scheduler's reset ends before the merge has room for the closing
+       beat
+     - the closing beat still goes, and the scheduler's next beat waits for
+       it
+   * - a reset of the scheduler and of the core together
+     - the core's reset acts, and the merge leaves it between frames
    * - a Sync while a Follow_Up is awaited
      - the awaited Sync is discarded (``SYNC_DISCARDED``), the new Sync is
        taken
@@ -1321,8 +1366,8 @@ are those of ``mfh_ts_pkg``.
      - the RX tap, configuration
      - one ``mfh_ts_msg_t`` per accepted frame, counter events
    * - ``mfh_ts_tx``
-     - the egress stream, the MAC's ready and reports, the Delay_Req request
-       and its sequenceId, configuration
+     - the egress stream, the synchronized scheduler reset, the MAC's ready
+       and reports, the Delay_Req request and its sequenceId, configuration
      - the MAC stream, one ``mfh_ts_t3_t`` per report, the Delay_Req taken
        event
    * - ``mfh_ts_proto``

@@ -129,7 +129,8 @@ reads samples, counters and time over APB.
 - TX merge (`mfh_ts_tx`): the one-beat Delay_Req placed between egress
   frames, first when both start together, a skid buffer for the MAC's
   backpressure at full throughput, the timestamp request and tag in
-  `tuser`, and tagged reports turned into `t3`.
+  `tuser`, a discard beat that ends a frame cut by the scheduler's own
+  reset (`s_axis_rst_ni`), and tagged reports turned into `t3`.
 - Exchange (`mfh_ts_proto`): one-step and two-step Sync, Follow_Up pairing,
   the Delay_Req timer and sequence, Delay_Resp and report matching,
   timeouts, epoch checks and the exact sample arithmetic with its far rule.
@@ -258,7 +259,7 @@ synth-units`).
 | every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | all 6 (`ts_u_proto`, `ts_u_phc`, `ts_u_tx`, `ts_u_rx`, `ts_u_regs`, `ts_u_servo`), setup at least +194.1 ps and hold at least +1.9 ps over both corners | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_ts_one_exchange`, control outputs known from cycle 4 (in reset), 536 cycles | make gls-ts |
 | PHC nanoseconds below 10^9, time rising except in step cycles, step bit exactly then | proved | proved, unbounded (k-induction) | make formal-ts-phc |
-| TX merge loses, duplicates or reorders no egress beat, no Delay_Req inside a frame | proved | proved, unbounded (k-induction, depth 6) | make formal-ts-tx |
+| TX merge loses, duplicates or reorders no egress beat, no Delay_Req inside a frame, a frame cut by the scheduler's reset closed by a discard beat | proved | proved, unbounded (k-induction, depth 6) | make formal-ts-tx |
 | a TX report and a Delay_Resp taken only for the outstanding Delay_Req | proved | proved, unbounded (k-induction, depth 2) | make formal-ts-proto |
 | servo integral and rate within their clamps | proved | proved, unbounded (induction), RATE_LIMIT held constant | make formal-ts-servo |
 | PTP exchange model: no sample from two exchanges, always back to waiting | no error | no error, 479,544 states | make model |
