@@ -1676,6 +1676,103 @@ task t_same_cycle_step_en();
   settled_hold = 0;
 endtask
 
+// SERVO_EN CLEARED DURING A PI UPDATE
+// The servo in ACQUIRE after its first step, or in LOCKED with LOCK_COUNT 1
+// and wider lock thresholds, then a Sync whose offset is about -0.5 ns and a CTRL write that keeps
+// STEP_EN and clears SERVO_EN 0 to 96 cycles after its beat. The sample acts
+// on the enable read at its start, so it either leaves the rate as it was or
+// makes its PI update, and FREE_RUN follows in both cases. A step would be
+// neither. The model takes the sample at the tap, so where the core read the
+// enable cleared the test puts the model's rate back.
+task servo_en_pi_run(bit locked, int k, output int outcome);
+  tx_item it;
+  int c;
+  int steps0;
+  longint rate_before;
+  longint rate_pi;
+  logic [15:0] seq;
+  logic [31:0] st0, st1;
+  string state_name;
+  state_name = locked ? "LOCKED" : "ACQUIRE";
+  err_start(0, CTRL_SERVO_EN | CTRL_STEP_EN | CTRL_DREQ_EN, 1000);
+  master.sending = 0;
+  // the hand-made Syncs see no link delay, so their offsets are a few ns
+  if (locked) begin
+    wr(A_LOCK_COUNT, 32'd1);
+    wr(A_LOCK_THRESH, 32'd655_360);
+    wr(A_UNLOCK_THRESH, 32'd1_310_720);
+  end
+  send_rx(my_sync(16'd1).build());
+  wait_dreq(it);
+  wait_exchange_done();
+  if (!model.pd_valid) bench_error("no path delay before the sweep");
+  wr(A_CTRL, CTRL_SERVO_EN | CTRL_STEP_EN);
+  send_rx(my_sync(16'd2).build());
+  if (model.state != SERVO_ACQUIRE) bench_error("the first offset did not step to ACQUIRE");
+  seq = 16'd3;
+  if (locked) begin
+    send_rx(my_sync(seq).build());
+    seq++;
+    if (model.state != SERVO_LOCKED) bench_error("the second offset did not lock");
+  end
+  rd(A_STATUS, st0);
+  rate_before = model.rate;
+
+  settled_hold = 1;
+  steps0 = steps_seen;
+  c = vif.cyc + 10;
+  master.start = master.start + ps_ticks(500);
+  inject_rx(my_sync(seq).build(), c, rx_ts_now(1));
+  master.start = master.start - ps_ticks(500);
+  timed.delete();
+  timed_push(c + k, 1, A_CTRL, CTRL_STEP_EN);
+  apb_timed();
+  wait_cycle(c + 200);
+  rate_pi = model.rate;
+  if (rate_pi == rate_before) bench_error("the PI update leaves the rate as it was");
+
+  rd(A_STATUS, st1);
+  outcome = 2;
+  if (steps_seen == steps0 && st1[1:0] == SERVO_FREE_RUN && st1[3:2] == st0[3:2] &&
+      vif.lock_o === 1'b0) begin
+    if ($signed(vif.rate_o) == rate_before) outcome = 0;
+    else if ($signed(vif.rate_o) == rate_pi) outcome = 1;
+  end
+  if (outcome == 2)
+    bench_error($sformatf(
+                "SERVO_EN cleared %0d cycles after the beat in %s: %0d steps, STATUS 0x%02x before 0x%02x, lock_o %0b, rate_o %0d, rate before %0d, PI rate %0d",
+                k,
+                state_name,
+                steps_seen - steps0,
+                st1,
+                st0,
+                vif.lock_o,
+                $signed(vif.rate_o),
+                rate_before,
+                rate_pi
+                ));
+  if (outcome == 0) begin
+    model.rate = rate_before;
+    model.last.rate = RATE_W'(rate_before);
+  end
+  settled_hold = 0;
+  if (outcome != 2) readback();
+endtask
+
+task servo_en_pi_sweep(bit locked);
+  int outcome[$];
+  for (int k = 0; k <= 96; k++) begin
+    int o;
+    servo_en_pi_run(locked, k, o);
+    outcome.push_back(o);
+  end
+  $display(
+      "INFO %s SERVO_EN cleared 0 to 96 cycles after the Sync, outcomes (0 rate kept, 1 PI update, 2 neither):%s",
+      test_name, list_str(outcome));
+  check_one_change("SERVO_EN cleared around a PI update", outcome, 0);
+  if (outcome[$] != 1) bench_error("the PI update never came before the clear");
+endtask
+
 // FAR START AT ITS LIMITS
 // With the servo enabled in FREE_RUN, a far ms steps the PHC by
 // -(ds x 10^9 + t2.ns - t1.ns) ns, ds modulo 2^48. Syncs whose t1 is 2,
@@ -1777,6 +1874,14 @@ task run_probe_test(string name);
     "ts_same_cycle_step_en": begin
       max_cycles = 600_000;
       t_same_cycle_step_en();
+    end
+    "ts_same_cycle_servo_en_acquire": begin
+      max_cycles = 1_500_000;
+      servo_en_pi_sweep(0);
+    end
+    "ts_same_cycle_servo_en_locked": begin
+      max_cycles = 1_500_000;
+      servo_en_pi_sweep(1);
     end
     "ts_far_start_limits": begin
       max_cycles = 100_000;
