@@ -1718,6 +1718,16 @@ both requests.
        first: MS_VALID clear after the step, each sample finished or counted
        once in EPOCH_DISCARD, all three with the first beat, none once they
        have finished, and never more for a later ADJUST
+   * - ts_same_cycle_servo_en_acquire
+     - The servo in ACQUIRE after its first step, a Sync with an offset of
+       a few ns and a CTRL write that keeps STEP_EN and clears SERVO_EN 0
+       to 96 cycles after its beat, one run per cycle: no step, FREE_RUN
+       and ``lock_o`` low after it, and the rate either as it was or the
+       sample's PI rate from the model, one change along the sweep, the PI
+       rate at the far end, and the sample read back
+   * - ts_same_cycle_servo_en_locked
+     - The same sweep with the servo in LOCKED (``LOCK_COUNT`` 1,
+       ``LOCK_THRESH`` 10 ns, ``UNLOCK_THRESH`` 20 ns)
    * - ts_same_cycle_step_en
      - The servo in ACQUIRE, a Sync with an offset of about 5 us and
        STEP_EN cleared 0 to 40 cycles after its beat: either the step

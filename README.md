@@ -275,6 +275,12 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 
 ## Known issues
 
+- Two tests of the time-sync core fail (`make test-ts`). In
+  `ts_same_cycle_servo_en_acquire` and `ts_same_cycle_servo_en_locked`, a
+  CTRL write that clears SERVO_EN 10 to 27 cycles after a Sync's beat, while
+  its sample is processed in ACQUIRE or LOCKED, steps the PHC and sets the
+  rate to 0. The specification has that sample act on the enable read at its
+  start, which makes a PI update, and the servo is then in FREE_RUN.
 - `make pnr` has completed for nine units of twelve (the pacer, the
   ingress, the play-out, the egress, the UL contexts, the registers, the
   configuration check, the section table and the UL scheduler, each with no
