@@ -1766,6 +1766,25 @@ configuration, frame, traffic and reference model packages of ``dv/tb``. The
 scheduler's model reads the time the core drove in each cycle, so it
 predicts every instant, abandon and alignment from the core's real time.
 
+The two blocks have separate resets. The scheduler's ``rst_ni`` also drives
+the core's ``s_axis_rst_ni``, and the core's ``rst_ni`` follows it except
+in the tests that reset the scheduler alone. There the scheduler's model
+restarts as in its own bench, and the core's model leaves the egress
+stream to a checker of the merge in the integration bench:
+
+- every beat the core takes from the scheduler reaches the MAC in order and
+  unchanged, Delay_Reqs aside
+- a frame open at the core's input when the scheduler's reset falls ends at
+  the MAC with one beat that has ``tlast`` and the discard bit (a held beat
+  turned into the last one, or one extra beat), and its other held beats
+  are dropped
+- from 4 cycles after the reset falls (the bench's bound on the
+  synchronizer of ``s_axis_rst_ni``), the first beat newly offered for
+  that frame is the close, and ``s_axis_tready_o`` is low until the reset
+  rises
+- the scheduler's transmit port keeps the rules of its own bench, and the
+  core's MAC port holds a stalled beat unchanged
+
 Checks in every cycle:
 
 - every first downlink beat leaves in the first cycle whose block time, the
@@ -1778,7 +1797,7 @@ Checks in every cycle:
   model, and the core's time bus, time outputs and counters against the
   core's model
 
-.. list-table:: Integration test
+.. list-table:: Integration tests
    :header-rows: 1
 
    * - test
@@ -1790,6 +1809,29 @@ Checks in every cycle:
        back at the next Sync abandons the symbol of the new schedule, and
        14 symbols from the first one the scheduler takes after it play on
        their instants
+   * - ts_int_sched_reset_midframe
+     - The core in software mode with Delay_Reqs every 4,096 cycles, the
+       scheduler with one stream of 200 PRBs at an MTU of 9,000. A frame of
+       187 PRBs (141 beats) has 40 beats taken when the scheduler alone is
+       reset for 16 cycles, in the cycle before a Delay_Req falls due. The
+       cut frame ends at the MAC with its close within 7 cycles, at least 4
+       Delay_Reqs leave on their timer in the next 20,000 cycles, each with
+       its report and Delay_Resp, and the scheduler's next frame (3 PRBs, 3
+       beats, sent after those 20,000 cycles) reaches the MAC as a frame of
+       its own with its own header and sequence 0
+   * - ts_int_sched_reset_idle
+     - The scheduler alone reset with no frame open, a combiner beat and a
+       MAC frame in the first cycle after its reset, an APB access whose
+       setup is in that cycle, and every scheduler counter read. No beat
+       reaches the MAC for the reset, ``s_axis_tready_o`` is low in the
+       reset and high again within 12 cycles of its end, and the next frame
+       is whole and of its own
+   * - ts_int_sched_reset_stalled
+     - The long frame with 40 beats taken, the core's MAC holding
+       ``tready`` low from then on, the scheduler's reset 8 cycles later
+       and ``tready`` high again 100 cycles after it. The beat on the MAC
+       port stays until taken, the close follows within 4 cycles of the
+       MAC taking beats again, and the next frame is whole and of its own
 
 Gate-level run of the core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

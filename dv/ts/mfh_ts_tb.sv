@@ -30,6 +30,7 @@ module mfh_ts_tb;
       .s_axis_tuser_i (tb.s_axis_tuser_i),
       .s_axis_tvalid_i(tb.s_axis_tvalid_i),
       .s_axis_tready_o(tb.s_axis_tready_o),
+      .s_axis_rst_ni  (tb.rst_ni),
       .m_axis_tdata_o (tb.m_axis_tdata_o),
       .m_axis_tkeep_o (tb.m_axis_tkeep_o),
       .m_axis_tlast_o (tb.m_axis_tlast_o),

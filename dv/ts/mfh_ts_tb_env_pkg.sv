@@ -287,6 +287,7 @@ package mfh_ts_tb_env_pkg;
     mfh_ts_tx_user_t m_prev_user;
     int eg_beats_in;
     int eg_beats_out;
+    bit eg_external;  // another bench drives and checks the egress stream
     int dreq_senstamps_before;
 
     // PHC image
@@ -1047,6 +1048,10 @@ package mfh_ts_tb_env_pkg;
         return;
       end
       if (vif.m_axis_tuser_o.tag !== '0) bench_error("egress beat with a timestamp tag");
+      if (eg_external) begin
+        m_in_frame = !beat.last;
+        return;
+      end
       if (eg_expect.size() == 0) begin
         bench_error("MAC beat with no egress beat behind it");
         return;

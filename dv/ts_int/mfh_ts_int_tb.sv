@@ -17,6 +17,8 @@ module mfh_ts_int_tb;
   localparam int LOOK_MASK = (1 << LOOK_BITS) - 1;
   localparam int RELATION_SPAN = 10;  // TIME_NS_LATENCY plus the scheduler's TIME_LATENCY
   localparam longint unsigned NS_PER_SECOND = 64'd1_000_000_000;
+  localparam int S_RST_SYNC_MAX = 4;  // cycles the core takes to see s_axis_rst_ni change, at most
+  localparam int CLOSE_MAX = S_RST_SYNC_MAX + 3;  // a cut frame's close with tready high, at most
 
   mfh_top_tb_if tb ();
   mfh_ts_tb_if tsif ();
@@ -28,6 +30,8 @@ module mfh_ts_int_tb;
   logic [TIME_NS_W-1:0] time_ns;
   logic time_step;
   logic [RATE_W-1:0] rate;
+  bit reset_alone;  // the scheduler's reset leaves the core running
+  bit ul_on;  // the scheduler sends uplink frames through the core
 
   // DESIGNS
   mfh_top sched (
@@ -73,7 +77,7 @@ module mfh_ts_int_tb;
   // The scheduler's uplink port feeds the core's egress merge
   mfh_ts_top ts (
       .clk_i          (tb.clk),
-      .rst_ni         (tb.rst_ni),
+      .rst_ni         (tsif.rst_ni),
       .time_bus_o     (tsif.time_bus_o),
       .time_ns_o      (tsif.time_ns_o),
       .time_step_o    (tsif.time_step_o),
@@ -93,6 +97,7 @@ module mfh_ts_int_tb;
       .s_axis_tuser_i (tb.m_axis_tuser_o),
       .s_axis_tvalid_i(tb.m_axis_tvalid_o),
       .s_axis_tready_o(ts_s_tready),
+      .s_axis_rst_ni  (tb.rst_ni),
       .m_axis_tdata_o (tsif.m_axis_tdata_o),
       .m_axis_tkeep_o (tsif.m_axis_tkeep_o),
       .m_axis_tlast_o (tsif.m_axis_tlast_o),
@@ -117,9 +122,12 @@ module mfh_ts_int_tb;
   assign time_step = tsif.time_step_o;
   assign time_bus = tsif.time_bus_o;
   assign rate = tsif.rate_o;
+  assign tb.m_axis_tready_i = ts_s_tready;
 
   // CLOCK
-  // Both benches see one clock, one cycle count and one reset
+  // Both benches see one clock and one cycle count. The scheduler's reset
+  // drives the core's s_axis_rst_ni and, unless a test resets the scheduler
+  // alone, the core's rst_ni too.
   initial begin
     tb.clk   = 0;
     tsif.clk = 0;
@@ -140,7 +148,7 @@ module mfh_ts_int_tb;
     end
   end
 
-  always @(tb.rst_ni) tsif.rst_ni = tb.rst_ni;
+  always @(tb.rst_ni) if (!reset_alone) tsif.rst_ni = tb.rst_ni;
 
   // TIME-SYNC BENCH
   // Master, link and MAC models with the core's reference model
@@ -197,9 +205,11 @@ module mfh_ts_int_tb;
   end
 
   always @(negedge tb.clk) begin
-    tb.comb_valid_i = 0;
-    tb.comb_first_i = 0;
-    tb.m_axis_tready_i = 1;
+    if (ul_on) env.drive_combiner();
+    else begin
+      tb.comb_valid_i = 0;
+      tb.comb_first_i = 0;
+    end
   end
 
   // SCHEDULER SAMPLER
@@ -227,23 +237,25 @@ module mfh_ts_int_tb;
       r.pre_symbol = '0;
       r.pre_data   = '0;
     end
-    u.comb_valid = 0;
-    u.comb_first = 0;
-    u.comb_symbol = '0;
-    u.comb_data = '0;
+    u.comb_valid = tb.comb_valid_i && !rst_now;
+    u.comb_first = tb.comb_first_i;
+    u.comb_symbol = tb.comb_symbol_i;
+    u.comb_data = tb.comb_data_i;
     u.m_valid = (tb.m_axis_tvalid_o === 1'b1) && !rst_now && tb.cyc >= 2;
     u.m_ready = ts_s_tready;
     u.m_last = tb.m_axis_tlast_o;
     u.m_user = tb.m_axis_tuser_o;
     u.m_keep = tb.m_axis_tkeep_o;
     u.m_data = tb.m_axis_tdata_o;
+    env.sample_tx(rst_now);
     env.ax_taken = r.ax_valid;
     env.apb_rdata_seen = tb.prdata_o;
     env.apb_err_seen = tb.pslverr_o;
     env.apb_ready_seen = tb.pready_o;
     if (env.checks_on && tb.cyc >= 2 && !rst_now) begin
       if (tb.s_axis_tready_o !== 1'b1) env.bench_error("s_axis_tready_o low outside reset");
-      if (tb.m_axis_tvalid_o !== 1'b0) env.bench_error("the scheduler sent an uplink beat");
+      if (!ul_on && tb.m_axis_tvalid_o !== 1'b0)
+        env.bench_error("the scheduler sent an uplink beat");
       if (tb.pre_valid_o && tb.pre_first_o) env.pre_in_symbol = 1;
       else if (env.pre_in_symbol && !tb.pre_valid_o) env.playout_gaps++;
       if (tb.pre_valid_o && tb.pre_last_o) env.pre_in_symbol = 0;
@@ -525,6 +537,8 @@ module mfh_ts_int_tb;
     env.read_counters();
   endtask
 
+  `include "mfh_ts_int_sched_reset.svh"
+
   // RESULT
   task automatic finish();
     tenv.master.sending = 0;
@@ -562,6 +576,9 @@ module mfh_ts_int_tb;
     tenv.max_cycles = env.max_cycles;
     case (name)
       "ts_int_adjust_and_servo_step": t_adjust_and_servo_step();
+      "ts_int_sched_reset_midframe": t_sched_reset_midframe();
+      "ts_int_sched_reset_idle": t_sched_reset_idle();
+      "ts_int_sched_reset_stalled": t_sched_reset_stalled();
       default: env.bench_error($sformatf("unknown test %s", name));
     endcase
     finish();

@@ -14,15 +14,15 @@ TS_INT_TESTS  := $(TS_INT_DIR)/tests_int.txt
 TEST_TARGETS   += test-ts-int
 COVERAGE_EXTRA += $(addprefix $(TS_INT_BUILD)/coverage/,$(addsuffix .dat,$(shell awk '!/^\#/ && NF {print $$1}' $(TS_INT_TESTS))))
 
-# Compiled at -O0 like the unit benches, because its one test runs for about a minute
+# Compiled at -O0 like the unit benches, because its tests run for under a minute each
 # and its build is the longest of make test.
 $(TS_INT_BIN): $(TS_INT_RTL) $(TS_INT_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
                $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh \
                dv/ts/mfh_ts_tb_tests.svh dv/ts/mfh_ts_tb_err_tests.svh dv/ts/mfh_ts_tb_probe_tests.svh \
-               $(TS_INT_DIR)/ts_int.mk
+               $(TS_INT_DIR)/mfh_ts_int_sched_reset.svh $(TS_INT_DIR)/ts_int.mk
 	+@$(call vl_build,$(TS_INT_BUILD),mfh_ts_int_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(TOP_GROUPS) $(INC) +incdir+$(TB_DIR) +incdir+dv/ts \
-	  $(TS_INT_RTL) $(TS_INT_SRCS),$(UNIT_OPT))
+	  +incdir+$(TS_INT_DIR) $(TS_INT_RTL) $(TS_INT_SRCS),$(UNIT_OPT))
 
 .PHONY: test-ts-int
 test-ts-int: $(TS_INT_BIN)
