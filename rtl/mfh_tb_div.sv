@@ -44,7 +44,8 @@ module mfh_tb_div
     end else begin
       done_q <= 1'b0;
       if (abort_i) begin
-        busy_q <= 1'b0;
+        busy_q  <= 1'b0;
+        count_q <= '0;
       end else if (start_i) begin
         busy_q      <= 1'b1;
         count_q     <= COUNT_W'(TIME_W);

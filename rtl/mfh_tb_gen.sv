@@ -7,6 +7,7 @@ module mfh_tb_gen
     input  logic                          start_i,
     input  logic         [    TIME_W-1:0] start_time_i,         // T_a
     input  logic                          start_step_i,         // alignment after a time step
+    input  logic                          start_enable_i,       // alignment after an enable
     input  logic                          stop_i,
     input  logic                          full_i,
     input  mfh_cfg_t                      cfg_active_i,
@@ -22,7 +23,9 @@ module mfh_tb_gen
     output logic         [    TIME_W-1:0] wr_start_o,
     output logic                          apply_o,
     output logic         [SLOT_NUM_W-1:0] apply_slot_o,
-    output logic                          skip_o
+    output logic                          skip_o,               // by the order rule
+    output logic                          skip_window_o,        // in the skip window of a step
+    output logic                          counting_o            // skip window not yet walked
 );
 
   `include "mfh_assert.svh"
@@ -65,6 +68,7 @@ module mfh_tb_gen
   logic count_skips_q;
   logic holdoff_q;
   logic report_first_q;  // report the first scheduled slot after enable
+  logic count_only_q;  // stopped, walking the rest of a step's skip window
   logic realign_q;  // period change: ceil division, then apply
   logic find_q;  // skip the symbols of the first slot that start too early
   logic first_slot_early_q;  // the first slot after an alignment starts before T_a
@@ -118,18 +122,32 @@ module mfh_tb_gen
   logic                          apply_q;
   logic         [SLOT_NUM_W-1:0] apply_slot_q;
   logic                          skip_q;
+  logic                          skip_window_q;
+
+  // STOP
+  // A stop during the skip window of a step does not end the walk. The
+  // generator goes on deciding symbols without writing or applying anything,
+  // so that the skipped symbols are counted as in a running schedule, and
+  // goes idle at the first symbol it would schedule.
+  logic                          counting;
+  logic                          halt;
+  logic                          quiet;
+
+  assign counting = (state_q != GEN_IDLE) & holdoff_q & count_skips_q;
+  assign halt     = stop_i & ~counting;
+  assign quiet    = stop_i | count_only_q;
 
   // DIVIDER
-  logic                          div_start;
-  logic                          div_done;
-  logic         [    TIME_W-1:0] quotient;
-  logic         [   DELTA_W-1:0] remainder;
+  logic               div_start;
+  logic               div_done;
+  logic [ TIME_W-1:0] quotient;
+  logic [DELTA_W-1:0] remainder;
 
   mfh_tb_div u_div (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (div_start),
-      .abort_i    (stop_i | start_i),
+      .abort_i    (halt | start_i),
       .dividend_i (dividend_q),
       .divisor_i  (divisor_q),
       .done_o     (div_done),
@@ -137,7 +155,7 @@ module mfh_tb_gen
       .remainder_o(remainder)
   );
 
-  assign div_start = (state_q == GEN_DIV_START) & ~stop_i & ~start_i;
+  assign div_start = (state_q == GEN_DIV_START) & ~halt & ~start_i;
 
   // PER-SET DIFFERENCES
   // S(n) minus each of these gives W, C, F and P
@@ -163,6 +181,7 @@ module mfh_tb_gen
   logic                out_of_order;
   logic                schedule;
   logic                skip;
+  logic                skip_window;
   logic                decide;
 
   assign open_negative = instant_q[OPEN][TIME_W];
@@ -171,7 +190,7 @@ module mfh_tb_gen
   assign before_holdoff = open_negative | less[CMP_HOLDOFF];
   assign at_or_before = order_high_less_q | (order_high_equal_q & order_low_at_or_below_q);
   assign out_of_order = have_prev_q & (at_or_before != '0 || open_negative);
-  assign decide = (state_q == GEN_DECIDE) & ~stop_i & ~start_i;
+  assign decide = (state_q == GEN_DECIDE) & ~halt & ~start_i;
 
   always_comb begin
     for (int k = 0; k < INSTANTS; k++) begin
@@ -181,11 +200,12 @@ module mfh_tb_gen
   end
 
   always_comb begin
-    schedule = 1'b0;
-    skip     = 1'b0;
+    schedule    = 1'b0;
+    skip        = 1'b0;
+    skip_window = 1'b0;
     if (holdoff_q) begin
       if (!before_align && before_holdoff) begin
-        skip = count_skips_q;
+        skip_window = count_skips_q;
       end else if (!before_holdoff) begin
         schedule = 1'b1;
       end
@@ -241,10 +261,16 @@ module mfh_tb_gen
       GEN_INSTANT_LOW:  state_d = GEN_INSTANT_HIGH;
       GEN_INSTANT_HIGH: state_d = GEN_COMPARE;
       GEN_COMPARE:      state_d = GEN_DECIDE;
-      GEN_DECIDE:       state_d = (index_q == SYM_IDX_W'(LAST_INDEX)) ? GEN_SLOT : GEN_LOAD;
+      GEN_DECIDE: begin
+        if (quiet && schedule) begin
+          state_d = GEN_IDLE;
+        end else begin
+          state_d = (index_q == SYM_IDX_W'(LAST_INDEX)) ? GEN_SLOT : GEN_LOAD;
+        end
+      end
       default:          state_d = GEN_IDLE;
     endcase
-    if (stop_i) begin
+    if (halt) begin
       state_d = GEN_IDLE;
     end else if (start_i) begin
       state_d = GEN_DELTA;
@@ -436,7 +462,7 @@ module mfh_tb_gen
         end
 
         GEN_DECIDE: begin
-          if (!stop_i) begin
+          if (!halt) begin
             if (schedule) begin
               holdoff_q   <= 1'b0;
               have_prev_q <= 1'b1;
@@ -464,19 +490,21 @@ module mfh_tb_gen
   logic take_pending;
 
   assign take_pending = (state_q == GEN_SLOT) & ~full_i & take_boundary & ~pending_new_period &
-                        ~stop_i & ~start_i;
+                        ~quiet & ~start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_q         <= 1'b0;
-      wr_symbol_q  <= '0;
-      wr_cfg_q     <= '0;
-      apply_q      <= 1'b0;
-      apply_slot_q <= '0;
-      skip_q       <= 1'b0;
+      wr_q          <= 1'b0;
+      wr_symbol_q   <= '0;
+      wr_cfg_q      <= '0;
+      apply_q       <= 1'b0;
+      apply_slot_q  <= '0;
+      skip_q        <= 1'b0;
+      skip_window_q <= 1'b0;
     end else begin
-      wr_q    <= decide & schedule;
+      wr_q    <= decide & schedule & ~quiet;
       skip_q  <= decide & skip;
+      skip_window_q <= decide & skip_window;
       apply_q <= 1'b0;
       if (decide) begin
         wr_symbol_q <= symbol_q;
@@ -485,10 +513,10 @@ module mfh_tb_gen
       if (take_pending) begin
         apply_q      <= 1'b1;
         apply_slot_q <= slot_num_q;
-      end else if (state_q == GEN_BASE_HIGH && realign_q && !stop_i && !start_i) begin
+      end else if (state_q == GEN_BASE_HIGH && realign_q && !quiet && !start_i) begin
         apply_q      <= 1'b1;
         apply_slot_q <= quotient[SLOT_NUM_W-1:0];
-      end else if (decide && schedule && report_first_q) begin
+      end else if (decide && schedule && report_first_q && !quiet) begin
         apply_q      <= 1'b1;
         apply_slot_q <= slot_num_q;
       end
@@ -499,9 +527,19 @@ module mfh_tb_gen
     if (!rst_ni) begin
       report_first_q <= 1'b0;
     end else if (start_i) begin
-      report_first_q <= ~start_step_i;
-    end else if (decide && schedule) begin
+      report_first_q <= report_first_q | start_enable_i;
+    end else if (decide && schedule && !quiet) begin
       report_first_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_only_q <= 1'b0;
+    end else if (start_i || state_d == GEN_IDLE) begin
+      count_only_q <= 1'b0;
+    end else if (stop_i) begin
+      count_only_q <= 1'b1;
     end
   end
 
@@ -516,6 +554,8 @@ module mfh_tb_gen
   assign apply_o       = apply_q;
   assign apply_slot_o  = apply_slot_q;
   assign skip_o        = skip_q;
+  assign skip_window_o = skip_window_q;
+  assign counting_o    = counting;
 
   // Fields of the set that the schedule does not use
   logic unused_cfg;
@@ -528,5 +568,7 @@ module mfh_tb_gen
   // Checked sets keep every instant of a scheduled symbol after its window open
   `MFH_ASSERT_NEVER(GenScheduleNegative, decide && schedule && open_negative, clk_i, rst_ni)
   `MFH_ASSERT(GenIndexRange, index_q <= SYM_IDX_W'(LAST_INDEX), clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(GenWriteQuiet, wr_q && count_only_q, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(GenQuietOutsideWindow, count_only_q && !counting, clk_i, rst_ni)
 
 endmodule

@@ -80,21 +80,27 @@ module mfh_timebase
   // A cleared ENABLE is abandoned in the cycle it is seen. The events leave
   // here ungated and mfh_top withdraws those of that cycle, so that no path
   // runs from the registers through this unit.
+  // A step whose step cycle is the first or second running cycle is a step
+  // of the running schedule, so it is taken in the cycle ENABLE is seen. For
+  // the first one T_a is read a cycle early and there is no abandon, because
+  // nothing can be in flight.
   logic running_q;
   logic ev_abandon_q;
   logic enable_seen;
   logic stop;
   logic step_restart;
+  logic step_at_enable;
   logic flush;
   logic hold;
   logic hold_next;
 
-  assign enable_seen  = enable_i & ~running_q;
-  assign stop         = running_q & ~enable_i;
-  assign step_restart = running_q & enable_i & step_q[AHEAD_2];
-  assign flush        = stop | step_restart;
-  assign hold         = ~running_q | ~enable_i | step_q[AHEAD_2] | step_q[AHEAD_1];
-  assign hold_next    = ~running_q | ~enable_i | step_q[AHEAD_3] | step_q[AHEAD_2];
+  assign enable_seen    = enable_i & ~running_q;
+  assign stop           = running_q & ~enable_i;
+  assign step_restart   = enable_i & step_q[AHEAD_2];
+  assign step_at_enable = enable_seen & step_q[AHEAD_1];
+  assign flush          = stop | step_restart;
+  assign hold           = ~running_q | ~enable_i | step_q[AHEAD_2] | step_q[AHEAD_1];
+  assign hold_next      = ~running_q | ~enable_i | step_q[AHEAD_3] | step_q[AHEAD_2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,23 +121,36 @@ module mfh_timebase
 
   // GENERATOR
   logic                                    gen_start;
+  logic                                    gen_start_step;
   logic         [  TIME_W-1:0]             gen_start_time;
   logic                                    gen_wr;
   logic         [   SYM_W-1:0]             gen_symbol;
   mfh_sym_cfg_t                            gen_cfg;
   logic         [TRACKERS-1:0][TIME_W-1:0] gen_instant;
   logic                                    gen_skip;
+  logic                                    gen_skip_window;
+  logic                                    gen_counting;
   logic                                    ring_full;
 
   assign gen_start      = enable_seen | step_restart;
-  assign gen_start_time = step_restart ? time_q[AHEAD_2] : time_q[NOW];
+  assign gen_start_step = step_restart | step_at_enable;
+
+  always_comb begin
+    gen_start_time = time_q[NOW];
+    if (step_restart) begin
+      gen_start_time = time_q[AHEAD_2];
+    end else if (step_at_enable) begin
+      gen_start_time = time_q[AHEAD_1];
+    end
+  end
 
   mfh_tb_gen u_gen (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .start_i            (gen_start),
       .start_time_i       (gen_start_time),
-      .start_step_i       (step_restart),
+      .start_step_i       (gen_start_step),
+      .start_enable_i     (enable_seen),
       .stop_i             (stop),
       .full_i             (ring_full),
       .cfg_active_i       (cfg_active_i),
@@ -147,10 +166,10 @@ module mfh_timebase
       .wr_start_o         (gen_instant[START]),
       .apply_o            (cfg_apply_o),
       .apply_slot_o       (cfg_apply_slot_o),
-      .skip_o             (gen_skip)
+      .skip_o             (gen_skip),
+      .skip_window_o      (gen_skip_window),
+      .counting_o         (gen_counting)
   );
-
-  assign abandoned_o = {2'b00, gen_skip};
 
   // Only the period of a waiting set is read here, the rest arrives through the active set
   logic unused_pending;
@@ -286,6 +305,42 @@ module mfh_timebase
 
   assign running_d = enable_seen | (running_q & ~stop);
 
+  // SKIPPED SYMBOLS
+  // The skipped symbols of a step are held and counted in the last cycle of
+  // its alignment hold, so that a stop in the hold does not change when they
+  // count. A new alignment that starts before then drops them. They leave at
+  // most six a cycle, so that an order-rule skip still fits the output.
+  localparam int unsigned SKIP_W = 4;
+  localparam int unsigned SKIP_OUT_MAX = 6;
+
+  logic [SKIP_W-1:0] skip_held_q;
+  logic [SKIP_W-1:0] skip_out_q;
+  logic [SKIP_W-1:0] skip_chunk;
+  logic              skip_release;
+
+  assign skip_release = align_left_q == HOLD_W'(1);
+  assign skip_chunk   = (skip_out_q > SKIP_W'(SKIP_OUT_MAX)) ? SKIP_W'(SKIP_OUT_MAX) : skip_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_held_q <= '0;
+      skip_out_q  <= '0;
+    end else begin
+      if (gen_start || skip_release) begin
+        skip_held_q <= '0;
+      end else begin
+        skip_held_q <= skip_held_q + SKIP_W'(gen_skip_window);
+      end
+      if (skip_release) begin
+        skip_out_q <= skip_held_q;
+      end else begin
+        skip_out_q <= skip_out_q - skip_chunk;
+      end
+    end
+  end
+
+  assign abandoned_o = skip_chunk[2:0] + {2'b00, gen_skip};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       align_left_q <= '0;
@@ -367,9 +422,16 @@ module mfh_timebase
   `MFH_ASSERT(NextOpenMovesOnOpen, !next_open_moved || open_seen_q, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(RingOverflow, gen_wr && count[START] >= (PTR_W + 1)'(DEPTH), clk_i, rst_ni)
   `MFH_ASSERT_NEVER(ApplyStopped, cfg_apply_o && !running_q, clk_i, rst_ni)
-  `MFH_ASSERT(AlignedWithinHold,
-              !(running_q && enable_i && align_left_q == HOLD_W'(1)) || count[OPEN] != '0, clk_i,
-              rst_ni)
+  // A step that flushes the ring in the last cycle of a hold starts its own
+  `MFH_ASSERT(
+      AlignedWithinHold,
+      !(running_q && enable_i && align_left_q == HOLD_W'(1) && !ev_abandon_q) || count[OPEN] != '0,
+      clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(SkipsWalkedWithinHold,
+                    skip_release && !ev_abandon_q && (gen_counting || gen_skip_window), clk_i,
+                    rst_ni)
+  `MFH_ASSERT_NEVER(SkipHeldOverflow, gen_skip_window && skip_held_q == '1, clk_i, rst_ni)
+  `MFH_ASSERT_NEVER(SkipOutLeft, skip_release && skip_out_q != '0, clk_i, rst_ni)
   `MFH_ASSERT_NEVER(OpenDuringHold, align_left_q != '0 && ev_valid[OPEN] && !stop, clk_i, rst_ni)
 
 endmodule

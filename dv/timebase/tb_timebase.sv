@@ -225,6 +225,8 @@ module tb_timebase;
   int unsigned       abandon_count = 0;
   int unsigned       abandon_cycle = 0;
   int unsigned       skipped = 0;
+  int unsigned       skip_first_cycle = 0;  // cycles of abandoned_o, first and last
+  int unsigned       skip_last_cycle = 0;
   int unsigned       step_count = 0;
   int unsigned       step_seen_cycle = 0;
   int unsigned       apply_count = 0;
@@ -262,6 +264,8 @@ module tb_timebase;
     end
     abandon_count   = 0;
     skipped         = 0;
+    skip_first_cycle = 0;
+    skip_last_cycle  = 0;
     step_count      = 0;
     apply_count     = 0;
     next_open_known = 1'b0;
@@ -333,6 +337,10 @@ module tb_timebase;
       if (ev_abandon) begin
         abandon_count++;
         abandon_cycle = cycle;
+      end
+      if (abandoned != 0) begin
+        if (skipped == 0) skip_first_cycle = cycle;
+        skip_last_cycle = cycle;
       end
       skipped += abandoned;
       if (step) begin

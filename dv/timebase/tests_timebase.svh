@@ -402,6 +402,327 @@ task automatic test_step_with_pending();
   check_step_with_pending(1'b1, "timebase_step_with_pending_boundary");
 endtask
 
+
+task automatic wait_until(input int unsigned target);
+  while (cycle < target) wait_cycles(1);
+endtask
+
+// Symbols 4,000 ns apart, so that a step to the window open of symbol 3
+// holds symbols 3 to 5 in its skip window
+function automatic mfh_cfg_t make_window_cfg();
+  mfh_cfg_t c;
+  c      = make_cfg(60000, 4000, 2, 1500);
+  c.prbs = PRB_W'(4);
+  return c;
+endfunction
+
+// A step to the window open of symbol 3 of a slot well ahead
+function automatic longint unsigned window_step_time(mfh_cfg_t c, longint unsigned now);
+  longint unsigned q;
+  q = (now + 64'd5_000_000) / longint'(c.slot_period_ns);
+  return instant_of(c, EV_OPEN, q, 3);
+endfunction
+
+// The skipped symbols of the step with step cycle A count together in cycle
+// A + 256 at the outputs (events of cycle A + 255)
+task automatic check_skip_count(input int unsigned expected, input int unsigned step_cycle,
+                                input string label);
+  if (skipped != expected) begin
+    fail_check($sformatf("%s: %0d skipped symbols counted, expected %0d", label, skipped,
+                         expected));
+  end else if (expected != 0 &&
+               (skip_first_cycle != step_cycle + 256 || skip_last_cycle != step_cycle + 256)) begin
+    fail_check($sformatf("%s: skipped symbols counted in cycles %0d to %0d, step cycle %0d",
+                         label, skip_first_cycle, skip_last_cycle, step_cycle));
+  end
+endtask
+
+// After a step, the schedule starts at the first window open at or after T_a
+// + 11,000 ns, with no next window for exactly 256 cycles
+task automatic check_realigned(input mfh_cfg_t c, input longint unsigned step_time,
+                               input int unsigned hold_start, input string label);
+  longint unsigned q0;
+  int unsigned     i0;
+  first_open_after(c, step_time + STEP_HOLDOFF_NS, q0, i0);
+  run_for_ns(20000);
+  check_segment(c, number_of(q0, i0), block_at[cycle], label);
+  if (next_open_rise != hold_start + 256) begin
+    fail_check($sformatf("%s: next open valid from %0d, hold from %0d", label, next_open_rise,
+                         hold_start));
+  end
+endtask
+
+// A step with three symbols in its skip window, and ENABLE seen cleared
+// stop_at cycles from the step cycle (no stop when do_stop is clear). The
+// step is acted on when the stop comes in its cycle A - 1 or later, and its
+// skipped symbols count then as in a running schedule.
+task automatic check_step_stop(input bit do_stop, input int stop_at, input string name);
+  longint unsigned align_time;
+  longint unsigned step_time;
+  int unsigned     step_cycle;
+  int unsigned     window;
+  int unsigned     expected;
+  cfg_a = make_window_cfg();
+  start_test(HIGH_TIME + 64'd71_000_000, cfg_a);
+  enable_now(align_time);
+  wait_cycles(400);
+  step_time = window_step_time(cfg_a, block_at[cycle]);
+  window    = opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS);
+  if (window != 3) fail_check($sformatf("bench: %0d symbols in the skip window", window));
+  jump_time(step_time, step_cycle);
+  skipped = 0;
+  if (do_stop && stop_at < 2) begin
+    wait_until(step_cycle + stop_at);
+    enable = 1'b0;
+    quiet  = 1'b1;
+  end
+  wait_until(step_cycle + 2);
+  for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
+  next_open_known = 1'b0;
+  if (do_stop && stop_at >= 2) begin
+    wait_until(step_cycle + stop_at);
+    enable = 1'b0;
+    quiet  = 1'b1;
+  end
+  wait_until(step_cycle + 300);
+  expected = (!do_stop || stop_at >= -1) ? window : 0;
+  check_skip_count(expected, step_cycle, name);
+  if (step_count != 1) fail_check($sformatf("%0d steps seen", step_count));
+  if (do_stop) begin
+    if (running) fail_check("running after the stop");
+    if (next_open_valid) fail_check("next open valid after the stop");
+    if (apply_count != 1) fail_check($sformatf("%0d applies", apply_count));
+  end else begin
+    check_realigned(cfg_a, step_time, step_cycle, name);
+  end
+  end_test(name);
+endtask
+
+task automatic test_step_stop();
+  check_step_stop(1'b0, 0, "timebase_step_skip_count");
+  check_step_stop(1'b1, -2, "timebase_stop_before_step");
+  check_step_stop(1'b1, -1, "timebase_stop_at_step");
+  check_step_stop(1'b1, 0, "timebase_stop_step_cycle");
+  check_step_stop(1'b1, 1, "timebase_stop_after_step");
+  check_step_stop(1'b1, 40, "timebase_stop_in_division");
+  check_step_stop(1'b1, 90, "timebase_stop_in_walk");
+  check_step_stop(1'b1, 140, "timebase_stop_in_walk_late");
+  check_step_stop(1'b1, 250, "timebase_stop_end_of_hold");
+endtask
+
+// Two steps gap cycles apart, each with three symbols in its skip window. A
+// second alignment that starts before the first hold ends drops the first
+// step's count.
+task automatic check_double_step(input int unsigned gap, input string name);
+  longint unsigned align_time;
+  longint unsigned first_time;
+  longint unsigned second_time;
+  int unsigned     first_cycle;
+  int unsigned     second_cycle;
+  int unsigned     window;
+  cfg_a = make_window_cfg();
+  start_test(HIGH_TIME + 64'd93_000_000, cfg_a);
+  enable_now(align_time);
+  wait_cycles(400);
+  first_time = window_step_time(cfg_a, block_at[cycle]);
+  window     = opens_between(cfg_a, first_time, first_time + STEP_HOLDOFF_NS);
+  jump_time(first_time, first_cycle);
+  skipped = 0;
+  wait_until(first_cycle + gap - 7);
+  second_time = window_step_time(cfg_a, block_at[cycle] + 64'd1_000_000);
+  if (opens_between(cfg_a, second_time, second_time + STEP_HOLDOFF_NS) != window) begin
+    fail_check("bench: skip windows differ");
+  end
+  jump_time(second_time, second_cycle);
+  wait_until(second_cycle + 2);
+  for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
+  next_open_known = 1'b0;
+  wait_until(second_cycle + 300);
+  if (gap <= 256) begin
+    check_skip_count(window, second_cycle, name);
+  end else if (skipped != 2 * window || skip_first_cycle != first_cycle + 256 ||
+               skip_last_cycle != second_cycle + 256) begin
+    fail_check($sformatf("%0d symbols counted in cycles %0d to %0d, steps in %0d and %0d",
+                         skipped, skip_first_cycle, skip_last_cycle, first_cycle,
+                         second_cycle));
+  end
+  if (abandon_count != 2 || abandon_cycle != second_cycle - 1) begin
+    fail_check($sformatf("%0d abandons, last in %0d", abandon_count, abandon_cycle));
+  end
+  check_realigned(cfg_a, second_time, second_cycle, name);
+  end_test(name);
+endtask
+
+task automatic test_double_step();
+  check_double_step(20, "timebase_step_in_step_division");
+  check_double_step(150, "timebase_step_in_step_walk");
+  check_double_step(256, "timebase_step_end_of_step_hold");
+  check_double_step(257, "timebase_step_after_step_hold");
+endtask
+
+// A step, a stop 10 cycles on, a step while stopped, and ENABLE seen set
+// again enable_at cycles from the first step cycle
+task automatic check_stop_reenable(input int unsigned enable_at, input string name);
+  longint unsigned align_time;
+  longint unsigned step_time;
+  longint unsigned later_time;
+  int unsigned     step_cycle;
+  int unsigned     later_cycle;
+  int unsigned     window;
+  cfg_a = make_window_cfg();
+  start_test(HIGH_TIME + 64'd15_000_000, cfg_a);
+  enable_now(align_time);
+  wait_cycles(400);
+  step_time = window_step_time(cfg_a, block_at[cycle]);
+  window    = opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS);
+  jump_time(step_time, step_cycle);
+  skipped = 0;
+  wait_until(step_cycle + 10);
+  enable = 1'b0;
+  quiet  = 1'b1;
+  wait_until(step_cycle + 40);
+  later_time = window_step_time(cfg_a, block_at[cycle] + 64'd3_000_000);
+  jump_time(later_time, later_cycle);
+  wait_until(step_cycle + enable_at);
+  for (int k = 0; k < EVENTS; k++) new_segment[k] = 1'b1;
+  next_open_known = 1'b0;
+  quiet           = 1'b0;
+  enable_now(align_time);
+  wait_until(step_cycle + 300);
+  check_skip_count(enable_at <= 254 ? 0 : window, step_cycle, name);
+  if (step_count != 2 || abandon_count != 2) begin
+    fail_check($sformatf("%0d steps and %0d abandons", step_count, abandon_count));
+  end
+  wait_until(enable_cycle + 300);
+  if (running_rise != enable_cycle + 1 || next_open_rise != enable_cycle + 257) begin
+    fail_check($sformatf("enabled in %0d: running from %0d, next open from %0d", enable_cycle,
+                         running_rise, next_open_rise));
+  end
+  end_test(name);
+endtask
+
+task automatic test_stop_reenable();
+  check_stop_reenable(100, "timebase_reenable_in_step_hold");
+  check_stop_reenable(254, "timebase_reenable_end_of_step_hold");
+  check_stop_reenable(255, "timebase_reenable_after_step_hold");
+endtask
+
+// ENABLE seen in cycle e and a step with step cycle e + step_at. A step in
+// the first running cycle or later is a step of the running schedule.
+task automatic check_enable_with_step(input int unsigned step_at, input string name);
+  longint unsigned align_time;
+  longint unsigned step_time;
+  int unsigned     step_cycle;
+  int unsigned     window;
+  cfg_a = make_window_cfg();
+  start_test(HIGH_TIME + 64'd27_000_000, cfg_a);
+  wait_cycles(20);
+  step_time = window_step_time(cfg_a, block_at[cycle]);
+  window    = opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS);
+  jump_time(step_time, step_cycle);
+  wait_until(step_cycle - step_at);
+  enable_now(align_time);
+  wait_until(step_cycle + 300);
+  check_skip_count(step_at == 0 ? 0 : window, step_cycle, name);
+  if (abandon_count != (step_at >= 2 ? 1 : 0)) begin
+    fail_check($sformatf("%0d abandons", abandon_count));
+  end
+  if (step_at == 0) begin
+    check_realigned(cfg_a, step_time, step_cycle + 1, name);
+  end else begin
+    check_realigned(cfg_a, step_time, step_cycle, name);
+  end
+  if (apply_count != 1) fail_check($sformatf("%0d applies after the enable", apply_count));
+  end_test(name);
+endtask
+
+task automatic test_enable_with_step();
+  check_enable_with_step(0, "timebase_enable_step_same_cycle");
+  check_enable_with_step(1, "timebase_enable_step_first_running");
+  check_enable_with_step(2, "timebase_enable_step_second_running");
+  check_enable_with_step(3, "timebase_enable_step_third_running");
+endtask
+
+// ENABLE seen cleared k cycles after it was seen set, inside its alignment
+task automatic check_stop_in_enable_hold(input int unsigned k, input string name);
+  longint unsigned align_time;
+  int unsigned     applies;
+  cfg_a = make_window_cfg();
+  start_test(HIGH_TIME + 64'd39_000_000, cfg_a);
+  enable_now(align_time);
+  wait_until(enable_cycle + k);
+  enable  = 1'b0;
+  quiet   = 1'b1;
+  applies = apply_count;
+  wait_cycles(400);
+  if (running || next_open_valid) fail_check("running after the stop");
+  if (skipped != 0 || apply_count != applies) begin
+    fail_check($sformatf("%0d skipped and %0d applies after the stop", skipped,
+                         apply_count - applies));
+  end
+  quiet = 1'b0;
+  enable_now(align_time);
+  check_realigned(cfg_a, align_time, enable_cycle + 1, name);
+  if (apply_count != applies + 1) begin
+    fail_check($sformatf("%0d applies after the enable", apply_count - applies));
+  end
+  end_test(name);
+endtask
+
+task automatic test_stop_in_enable_hold();
+  check_stop_in_enable_hold(2, "timebase_stop_enable_hold_start");
+  check_stop_in_enable_hold(40, "timebase_stop_enable_division");
+  check_stop_in_enable_hold(80, "timebase_stop_enable_walk");
+  check_stop_in_enable_hold(255, "timebase_stop_enable_hold_end");
+endtask
+
+// A step with step cycle e + k, e the cycle ENABLE is seen set. A step at the
+// end of the hold empties the ring just before the hold would end.
+task automatic check_step_in_enable_hold(input int unsigned k, input string name);
+  longint unsigned align_time;
+  longint unsigned step_time;
+  longint unsigned q0;
+  int unsigned     i0;
+  int unsigned     step_cycle;
+  int unsigned     window;
+  cfg_a = make_window_cfg();
+  start_test(HIGH_TIME + 64'd51_000_000, cfg_a);
+  enable_now(align_time);
+  wait_until(enable_cycle + k - 7);
+  step_time = window_step_time(cfg_a, block_at[cycle]);
+  window    = opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS);
+  jump_time(step_time, step_cycle);
+  wait_until(step_cycle + 2);
+  for (int e = 0; e < EVENTS; e++) new_segment[e] = 1'b1;
+  next_open_known = 1'b0;
+  wait_until(step_cycle + 300);
+  check_skip_count(window, step_cycle, name);
+  if (abandon_count != 1 || abandon_cycle != step_cycle - 1) begin
+    fail_check($sformatf("%0d abandons, last in %0d", abandon_count, abandon_cycle));
+  end
+  check_realigned(cfg_a, step_time, step_cycle, name);
+  // After an enable the first slot scheduled is reported once, whichever
+  // alignment scheduled it
+  first_open_after(cfg_a, step_time + STEP_HOLDOFF_NS, q0, i0);
+  if (apply_count != 1) begin
+    fail_check($sformatf("%0d applies after the enable", apply_count));
+  end else if (apply_cycle > step_cycle && apply_slot != SLOT_NUM_W'(q0)) begin
+    fail_check($sformatf("applied slot %0d after the step, expected %0d", apply_slot,
+                         SLOT_NUM_W'(q0)));
+  end
+  end_test(name);
+endtask
+
+task automatic test_step_in_enable_hold();
+  check_step_in_enable_hold(10, "timebase_step_enable_hold_start");
+  check_step_in_enable_hold(60, "timebase_step_enable_division");
+  check_step_in_enable_hold(200, "timebase_step_enable_hold_late");
+  check_step_in_enable_hold(255, "timebase_step_enable_hold_255");
+  check_step_in_enable_hold(256, "timebase_step_enable_hold_256");
+  check_step_in_enable_hold(257, "timebase_step_enable_hold_end");
+  check_step_in_enable_hold(258, "timebase_step_enable_hold_258");
+endtask
+
 task automatic run_tests();
   mfh_cfg_t changed;
   test_align_high_time();
@@ -414,6 +735,12 @@ task automatic run_tests();
   test_reset_mid_run();
   test_holdoff_edges();
   test_step_with_pending();
+  test_step_stop();
+  test_double_step();
+  test_stop_reenable();
+  test_enable_with_step();
+  test_stop_in_enable_hold();
+  test_step_in_enable_hold();
 
   changed = make_cfg(45000, 3000, 8, 1500);
   check_change(changed, 0, "timebase_period_change");
