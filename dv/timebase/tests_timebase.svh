@@ -342,6 +342,7 @@ task automatic check_step_with_pending(input bit boundary_after, input string na
   longint unsigned boundary;
   longint unsigned q_new;
   int unsigned     first_i;
+  int unsigned     expected_skips;
   cfg_a   = make_cfg(42000, 3000, 4, 1500);
   new_cfg = make_cfg(45000, 3000, 8, 1500);
   start_test(HIGH_TIME + 64'd31_000_000, cfg_a);
@@ -380,6 +381,27 @@ task automatic check_step_with_pending(input bit boundary_after, input string na
   if (!boundary_after && prev_last_symbol[EV_OPEN] != number_of(q, SYMBOLS_PER_SLOT - 1)) begin
     fail_check($sformatf("last window of the old set %0d, expected %0d",
                          prev_last_symbol[EV_OPEN], number_of(q, SYMBOLS_PER_SLOT - 1)));
+  end
+  // Skipped symbols take the set of their own slot: the old one in slot q
+  // when it began before T_a, the new one from the first slot at or after T_a.
+  // With boundary_after set, the old set would skip three in slot q.
+  expected_skips = 0;
+  for (int unsigned i = 0; i < SYMBOLS_PER_SLOT; i++) begin
+    longint unsigned old_open;
+    longint unsigned new_open;
+    old_open = instant_of(cfg_a, EV_OPEN, q, i);
+    new_open = instant_of(new_cfg, EV_OPEN, q_new, i);
+    if (!boundary_after && old_open >= step_time && old_open < step_time + STEP_HOLDOFF_NS) begin
+      expected_skips++;
+    end
+    if (new_open >= step_time && new_open < step_time + STEP_HOLDOFF_NS) expected_skips++;
+  end
+  if (boundary_after != (opens_between(cfg_a, step_time, step_time + STEP_HOLDOFF_NS) !=
+                         expected_skips)) begin
+    fail_check("bench: the two sets do not tell the skipped symbols apart");
+  end
+  if (skipped != expected_skips) begin
+    fail_check($sformatf("%0d symbols skipped, expected %0d", skipped, expected_skips));
   end
   // First window of the new set, past the holdoff after a step into its own slot
   first_i = SYMBOLS_PER_SLOT;
