@@ -360,6 +360,12 @@ block time. An instant ``X`` is reached in the first cycle whose block time is
 at or past ``X``, and every action tied to it happens on exactly that cycle.
 Time differences used for windows and deadlines are 32-bit nanosecond values.
 
+``time_ns_i`` and ``time_step_i`` are not sampled in reset, so the block time
+is 0 in cycles 0 to 5 after reset and follows ``time_ns_i`` from cycle 6, and
+the first possible step cycle is cycle 6. ``CTRL.ENABLE`` must not be set in
+cycles 0 to 4 after reset, because the enable would take a ``T_a`` of 0 and
+schedule symbols near time zero.
+
 Slots and symbols
 ~~~~~~~~~~~~~~~~~
 
@@ -410,19 +416,29 @@ reads 1. The timebase then aligns itself for exactly 256 cycles, ``w + 2`` to
 is the first one with ``W(n) >= T_a + 11,000 ns``. Earlier symbols are neither
 scheduled nor counted. From there it schedules every symbol in order.
 
+A time step with its step cycle in ``w + 2`` or later is a step of the running
+schedule (see Time step). A step in ``w + 2`` takes over the enable's
+alignment, with ``T_a`` the block time of the step cycle, the same 256 cycles
+and no abandon. A step in ``w + 3`` or later aligns again from its own step
+cycle. A step in ``w + 1`` or earlier falls on the stopped schedule, and the
+enable takes the block time after it.
+
 Clearing ``CTRL.ENABLE`` in APB access cycle ``w`` stops the schedule, and
 ``STATUS.RUNNING`` reads 0 from cycle ``w + 2``. That cycle is the abandon
 cycle of the stop, and the downlink does in it what a time step does in its
 step cycle (see Time step), with three differences. ``TIME_STEPS`` and
-``IRQ_STATUS.TIME_STEP`` do not count it, no symbol is counted as skipped, and
-the timebase does not align again until ``CTRL.ENABLE`` is set.
+``IRQ_STATUS.TIME_STEP`` do not count it, the stop itself counts no symbol as
+skipped, and the timebase does not align again until ``CTRL.ENABLE`` is set.
+The symbols skipped by a step before the stop are still counted (see Time
+step).
 
 The configuration of a symbol is the active set at the moment the timebase
 generated the first symbol of its slot. A committed set therefore takes effect
 at a slot boundary, every symbol of one slot uses one set, and
 ``APPLIED_SLOT`` reports the first slot number (low 32 bits) that uses the
-newest set. After an enable it reports the first slot scheduled. The timebase generates symbols at most eight ahead of the oldest
-symbol whose symbol start has not been reached.
+newest set. After an enable it reports the first slot scheduled, also when a
+time step comes before that slot. The timebase generates symbols at most
+eight ahead of the oldest symbol whose symbol start has not been reached.
 
 When a new set changes ``SLOT_PERIOD``, the timebase aligns again at the slot
 boundary. With ``T_b`` the start of the slot it was about to generate under
@@ -469,10 +485,50 @@ The precoder port sees the abandon as follows.
 The timebase then aligns again at ``T_a``, the block time of the step cycle,
 for exactly 256 cycles, ``A`` to ``A + 255``. The first symbol scheduled is the
 first with ``W(n) >= T_a + 11,000 ns``, by which time every DL slot is FREE
-again. Symbols with ``T_a <= W(n) < T_a +
-11,000 ns`` are skipped and counted as abandoned. ``TIME_STEPS`` counts every
-step, and ``IRQ_STATUS.TIME_STEP`` is set. A step while the schedule is
-stopped is counted and otherwise ignored.
+again. Symbols with ``T_a <= W(n) < T_a + 11,000 ns`` are skipped and counted
+as abandoned. They are the symbols the schedule would have had, each with the
+set of its own slot (see Scheduling). When a set waits at the step, it takes
+the first slot that starts at or after ``T_a``, so the skipped symbols of that
+slot and later ones are those of the new set, and those of a slot that began
+before ``T_a`` are those of the old set.
+
+``TIME_STEPS`` counts every step, and ``IRQ_STATUS.TIME_STEP`` is set. A step
+whose step cycle comes after the abandon cycle of a stop, and before cycle
+``w + 2`` of the next enable, falls on the stopped schedule. It is counted and
+otherwise ignored. A step whose step cycle is the abandon cycle of a stop is
+acted on, and its skipped symbols count.
+
+Under the counting rule of Row writes, a step and a stop count as events of
+these cycles. ``A_s`` is the abandon cycle of a stop.
+
+.. list-table:: Event cycles of a step and a stop
+   :header-rows: 1
+
+   * - count
+     - event cycle
+   * - ``ABANDONED``, symbols abandoned by a step
+     - ``A - 2``
+   * - ``ABANDONED``, symbols abandoned by a stop
+     - ``A_s - 2``
+   * - ``TIME_STEPS``
+     - ``A - 1``
+   * - ``ABANDONED``, skipped symbols of a step
+     - ``A + 255`` for the first six, and six more in each later cycle
+
+The skipped symbols are counted together at the end of the alignment, so
+their cycle does not depend on how far the timebase has got. A stop with
+``A_s >= A`` does not change their number or their cycle, even when it comes
+before the timebase has reached them. The timebase then goes on walking the
+skip window without scheduling anything. A new alignment that starts before
+the count drops it, and no skipped symbol of the earlier step is counted.
+That is a later step with its step cycle at or before ``A + 256``, or
+``CTRL.ENABLE`` set again with its APB access cycle at or before ``A + 253``.
+A new alignment after that leaves the count as it was.
+
+One case has no fixed count. When a set becomes active while the schedule is
+stopped and before ``A + 255`` (a set that waited at the stop, or one whose
+check passes after it), the timebase walks the rest of the skip window with
+that set, so the number of skipped symbols counted is not specified.
 
 Downlink
 --------
@@ -1176,8 +1232,17 @@ Concurrent requests
      - ``PSLVERR``, the shadow keeps its value
    * - time step while a set waits for its slot boundary
      - the set stays pending and applies to the first slot that starts at or
-       after ``T_a``, the block time of the step cycle. Symbols scheduled in
-       a slot that began before ``T_a`` keep the old set
+       after ``T_a``, the block time of the step cycle. Symbols scheduled or
+       skipped in a slot that began before ``T_a`` keep the old set
+   * - ``CTRL.ENABLE`` cleared during the alignment of a step
+     - the skipped symbols of the step count as in a running schedule, as
+       events of ``A + 255``
+   * - time step, or ``CTRL.ENABLE`` set, during the alignment of a step
+     - the new alignment drops the skipped symbols of the earlier step when it
+       starts before their count (see Time step)
+   * - time step in cycle ``w + 2`` or ``w + 3`` of an enable
+     - a step of the running schedule. The alignment uses ``T_a`` of the step
+       cycle
    * - time step during a clear
      - the clear goes on, abandoned slots start their own clear in parallel
    * - C-plane write and U-plane lookup of one entry in consecutive cycles

@@ -1032,7 +1032,7 @@ they are not independent of the design in the way the top-level model is.
      - pass
    * - timebase and registers, with the configuration check
      - ``make test-timebase``
-     - 29
+     - 60
      - pass
    * - ingress with the section table
      - ``make test-ingress``
@@ -1066,6 +1066,25 @@ they are not independent of the design in the way the top-level model is.
      - ``make test-ts-phc``
      - 20
      - pass
+
+The timebase bench puts steps and stops on every stage of an alignment, on a
+schedule whose skip window holds three symbols:
+
+- a stop from two cycles before the step cycle to the end of the step's hold
+  (``timebase_stop_*``). The skipped symbols count in cycle ``A + 256`` at
+  the outputs, that is as events of ``A + 255``, unless the stop came before
+  the step was acted on
+- a second step 20, 150, 256 and 257 cycles after the first, and a re-enable
+  after a stop 100, 254 and 255 cycles after the step
+  (``timebase_step_*_step_*``, ``timebase_reenable_*``). A new alignment that
+  starts before the count drops it
+- a step in the cycle the enable is seen and in the three running cycles after
+  it (``timebase_enable_step_*``), and a stop or step at points of the
+  enable's hold up to one cycle past its end (``timebase_stop_enable_*``,
+  ``timebase_step_enable_*``). These also check the next window, the first
+  symbol of the new alignment and the single ``APPLIED_SLOT`` report
+- a step while a set waits, where the skipped symbols are counted against the
+  set of their own slot (``timebase_step_with_pending*``)
 
 Gate-level run
 --------------
