@@ -1051,7 +1051,7 @@ Three unit tests cover cases that the top-level benches did not reach:
      - pass
    * - timebase and registers, with the configuration check
      - ``make test-timebase``
-     - 36
+     - 67
      - pass
    * - ingress with the section table
      - ``make test-ingress``
@@ -1114,6 +1114,25 @@ integers. These tests aim at the configuration check:
 A check bounded by ``MAX_PRB`` of the package instead of ``MAX_PRB_P``, or
 one that counts a cycle as 3.125 ns, fails ``regs_check_codes``,
 ``regs_check_build`` and four of the five 64-PRB tests.
+
+The timebase bench puts steps and stops on every stage of an alignment, on a
+schedule whose skip window holds three symbols:
+
+- a stop from two cycles before the step cycle to the end of the step's hold
+  (``timebase_stop_*``). The skipped symbols count in cycle ``A + 256`` at
+  the outputs, that is as events of ``A + 255``, unless the stop came before
+  the step was acted on
+- a second step 20, 150, 256 and 257 cycles after the first, and a re-enable
+  after a stop 100, 254 and 255 cycles after the step
+  (``timebase_step_*_step_*``, ``timebase_reenable_*``). A new alignment that
+  starts before the count drops it
+- a step in the cycle the enable is seen and in the three running cycles after
+  it (``timebase_enable_step_*``), and a stop or step at points of the
+  enable's hold up to one cycle past its end (``timebase_stop_enable_*``,
+  ``timebase_step_enable_*``). These also check the next window, the first
+  symbol of the new alignment and the single ``APPLIED_SLOT`` report
+- a step while a set waits, where the skipped symbols are counted against the
+  set of their own slot (``timebase_step_with_pending*``)
 
 Gate-level run
 --------------
