@@ -1,10 +1,8 @@
 // EGRESS THROUGH THE MERGE
 // Every beat the core takes from the scheduler reaches the MAC in order and
 // unchanged, Delay_Reqs aside. A frame that the scheduler's reset cuts ends
-// at the MAC with one beat that has tlast and the discard bit, either its
-// next held beat turned into the last one or one extra beat, and the beats
-// of that frame still held are dropped. Once the core has seen the reset,
-// the first beat it newly offers for that frame is the close.
+// at the MAC, after every beat taken before the reset, with one closing beat
+// of the merge's own: tdata 0, tkeep 0, tlast and the discard bit.
 typedef struct packed {
   logic [TS_BEAT_W-1:0] data;
   logic [TS_KEEP_W-1:0] keep;
@@ -33,15 +31,12 @@ mfh_hdr_t in_hdr;  // header of the frame open at the input
 int cut_cycle;  // cycle in which the scheduler's reset cut a frame
 int cut_pending;  // cuts not yet closed at the MAC
 int close_cycle;
-int close_held;  // closes that turned a held beat into the last one
 int close_extra;
-int close_dropped;  // held beats dropped at a close
 int ready_from;  // first cycle after the scheduler's reset with s_axis_tready_o high
 int ready_in_reset = -1;  // last cycle s_axis_tready_o was found high in a reset
 mac_frame_t mac_frames[$];
 mac_frame_t mac_cur;
 bit mac_open;
-bit mac_prev_stall;
 int dreq_cycles[$];  // cycles the MAC took a Delay_Req
 int merge_errors;
 
@@ -50,16 +45,7 @@ function automatic void merge_error(string text);
   env.bench_error(text);
 endfunction
 
-// The beats queued up to the next last beat hold a cut
-function automatic bit cut_ahead();
-  foreach (merge_q[i]) begin
-    if (merge_q[i].cut) return 1;
-    if (merge_q[i].last) return 0;
-  end
-  return 0;
-endfunction
-
-function automatic void merge_out(int c, merge_beat_t beat, bit new_offer);
+function automatic void merge_out(int c, merge_beat_t beat);
   merge_beat_t front;
   if (!mac_open) begin
     mac_cur = '{hdr: hdr_unpack(beat.data), first_cycle: c, last_cycle: -1, beats: 0, discard: 0,
@@ -79,14 +65,11 @@ function automatic void merge_out(int c, merge_beat_t beat, bit new_offer);
   end
 
   // the close of a cut frame
-  if (cut_ahead() && beat.last && beat.user && (merge_q[0].cut || !merge_q[0].last)) begin
-    if (!merge_q[0].cut && merge_q[0].data === beat.data) close_held++;
-    else close_extra++;
-    while (merge_q.size() > 0) begin
-      front = merge_q.pop_front();
-      if (front.cut) break;
-      close_dropped++;
-    end
+  if (merge_q[0].cut && beat.last && beat.user) begin
+    if (beat.data !== '0 || beat.keep !== '0)
+      merge_error($sformatf("cycle %0d: closing beat carries data or tkeep", c));
+    close_extra++;
+    void'(merge_q.pop_front());
     close_cycle = c;
     cut_pending--;
     mac_cur.closed_by_cut = 1;
@@ -95,12 +78,6 @@ function automatic void merge_out(int c, merge_beat_t beat, bit new_offer);
   end
   if (beat.last) mac_frames.push_back(mac_cur);
 
-  if (cut_pending > 0 && cut_ahead() && new_offer && c >= cut_cycle + S_RST_SYNC_MAX)
-    merge_error($sformatf(
-                "cycle %0d: beat offered %0d cycles after the scheduler's reset is not the close of its frame",
-                c,
-                c - cut_cycle
-                ));
   if (merge_q[0].cut) begin
     merge_error($sformatf(
                 "the frame cut by the scheduler's reset in cycle %0d did not end with tlast and the discard bit",
@@ -124,13 +101,12 @@ endfunction
 
 always @(posedge tb.clk) begin
   merge_beat_t b;
-  bit valid, ready, new_offer;
+  bit valid, ready;
   if (tsif.rst_ni !== 1'b1) begin
     merge_q.delete();
     in_open = 0;
     in_frame_beats = 0;
     mac_open = 0;
-    mac_prev_stall = 0;
     cut_pending = 0;
   end else begin
     // the scheduler's reset cuts the frame open at the input
@@ -165,21 +141,12 @@ always @(posedge tb.clk) begin
 
     valid = (tsif.m_axis_tvalid_o === 1'b1);
     ready = (tsif.m_axis_tready_i === 1'b1);
-    new_offer = valid && !mac_prev_stall;
-    mac_prev_stall = valid && !ready;
     if (valid && ready && tsif.m_axis_tuser_o.ts_req) dreq_cycles.push_back(tb.cyc);
     if (valid && ready && !tsif.m_axis_tuser_o.ts_req && ul_on) begin
       b = '{tsif.m_axis_tdata_o, tsif.m_axis_tkeep_o, tsif.m_axis_tlast_o,
             tsif.m_axis_tuser_o.discard, 1'b0};
-      merge_out(tb.cyc, b, new_offer);
-    end else if (new_offer && !tsif.m_axis_tuser_o.ts_req && ul_on && cut_pending > 0 &&
-                 cut_ahead() && tb.cyc >= cut_cycle + S_RST_SYNC_MAX &&
-                 !(tsif.m_axis_tlast_o && tsif.m_axis_tuser_o.discard))
-      merge_error($sformatf(
-                  "cycle %0d: beat offered %0d cycles after the scheduler's reset is not the close of its frame",
-                  tb.cyc,
-                  tb.cyc - cut_cycle
-                  ));
+      merge_out(tb.cyc, b);
+    end
   end
 end
 
@@ -386,8 +353,6 @@ endtask
 // The cut frame ended at the MAC with its close
 task automatic expect_closed(int cut, int limit);
   int n;
-  string kind;
-  kind = close_held > 0 ? "held beat turned last" : "extra beat";
   n = -1;
   foreach (mac_frames[i]) if (mac_frames[i].first_cycle < cut && mac_frames[i].last_cycle >= cut) n = i;
   if (n < 0 && mac_open && mac_cur.first_cycle < cut) begin
@@ -408,9 +373,8 @@ task automatic expect_closed(int cut, int limit);
     return;
   end
   $display(
-      "INFO %s cut frame closed in cycle %0d, %0d cycles after the reset, with %0d beats (%s, %0d held beats dropped)",
-      env.test_name, mac_frames[n].last_cycle, mac_frames[n].last_cycle - cut, mac_frames[n].beats,
-      kind, close_dropped);
+      "INFO %s cut frame closed in cycle %0d, %0d cycles after the reset, with %0d beats",
+      env.test_name, mac_frames[n].last_cycle, mac_frames[n].last_cycle - cut, mac_frames[n].beats);
   if (limit > 0 && mac_frames[n].last_cycle - cut > limit)
     env.bench_error($sformatf("cut frame closed %0d cycles after the reset, at most %0d expected",
                               mac_frames[n].last_cycle - cut, limit));
@@ -504,7 +468,7 @@ task automatic t_sched_reset_idle();
   ul_section(s, 3, env.cycle_at(s.s_ns) + 8);
   wait_in_frame(first_in);
   wait_in_idle();
-  if (close_held + close_extra > 0) env.bench_error("a close reached the MAC with no frame cut");
+  if (close_extra > 0) env.bench_error("a close reached the MAC with no frame cut");
   expect_own_frame(at, s);
 endtask
 

@@ -276,23 +276,6 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 
 ## Known issues
 
-- Two tests of the time-sync core fail (`make test-ts`). In
-  `ts_same_cycle_servo_en_acquire` and `ts_same_cycle_servo_en_locked`, a
-  CTRL write that clears SERVO_EN 10 to 27 cycles after a Sync's beat, while
-  its sample is processed in ACQUIRE or LOCKED, steps the PHC and sets the
-  rate to 0. The specification has that sample act on the enable read at its
-  start, which makes a PI update, and the servo is then in FREE_RUN.
-- Three integration tests fail (`make test-ts-int`). A reset of the
-  scheduler alone while it sends a frame leaves the core's merge inside the
-  cut frame (`ts_int_sched_reset_midframe`). No Delay_Req leaves until the
-  scheduler's next frame ends, and that frame is joined to the cut one at
-  the MAC, without the close and the discard bit the core owes it.
-  `s_axis_tready_o` stays high while the scheduler is in reset
-  (`ts_int_sched_reset_idle`), and the core's input assertion `InHeld`
-  fails when the reset withdraws a beat the core is holding back
-  (`ts_int_sched_reset_stalled`). Both benches connect the core's
-  `s_axis_rst_ni` input, which `rtl/mfh_ts_top.sv` does not have, so
-  `make test-ts` and `make test-ts-int` do not build on this RTL.
 - `make pnr` has completed for nine units of twelve (the pacer, the
   ingress, the play-out, the egress, the UL contexts, the registers, the
   configuration check, the section table and the UL scheduler, each with no
