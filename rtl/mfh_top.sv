@@ -376,6 +376,13 @@ module mfh_top
     dl_cnt_ev.time_step  = tb_step;
   end
 
+  // The skipped symbols of a step count in a cycle with no other abandon,
+  // because no window opens in the 11,000 ns after the step
+  `MFH_ASSERT(
+      DlAbandonSumFits,
+      5'(tb_abandoned) + 5'(dl_abandon_count) + 5'(playout_abandoned) + 5'(open_abandoned) <= 5'd7,
+      clk_i, rst_n)
+
   // UPLINK CONTEXTS AND COMBINER INTAKE
   mfh_slot_state_e [   UL_SLOTS-1:0]                 ul_slot_state;
   logic            [   UL_SLOTS-1:0][     SYM_W-1:0] ul_slot_symbol;
