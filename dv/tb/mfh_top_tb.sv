@@ -13,7 +13,9 @@ module mfh_top_tb;
   mfh_top_tb_if tb ();
   tb_env env;
 
-  mfh_top dut (
+  mfh_top #(
+      .MAX_PRB_P(TB_MAX_PRB)
+  ) dut (
       .clk_i          (tb.clk),
       .rst_ni         (tb.rst_ni),
       .time_ns_i      (tb.time_ns_i),

@@ -1,4 +1,18 @@
+`ifndef MFH_TB_MAX_PRB
+`define MFH_TB_MAX_PRB 275
+`endif
+
 package mfh_top_tb_cfg_pkg;
+
+  // BUILD SIZE
+  // MAX_PRB_P of the block under test, and the DL slot clear time it gives
+  localparam int unsigned TB_MAX_PRB = `MFH_TB_MAX_PRB;
+  localparam int CLEAR_CYCLES = 16 * ((12 * TB_MAX_PRB + 15) / 16);
+
+  // A cycle of the configuration check in PTP ns, 3.125 x 513 / 512, as a
+  // fraction over CHECK_DEN. The margin covers PTP time up to 1,953 ppm fast.
+  localparam longint CHECK_NUM = 12825;
+  localparam longint CHECK_DEN = 4096;
 
   // REGISTER MAP
   localparam int unsigned A_ID = 'h000;
@@ -144,7 +158,7 @@ package mfh_top_tb_cfg_pkg;
 
     function void set_reset();
       foreach (w[i]) w[i] = '0;
-      w[W_CARRIER] = 32'h0010_0113;
+      w[W_CARRIER] = 32'h0010_0000 | 32'(TB_MAX_PRB);
       w[W_SLOT_PERIOD] = 500000;
       w[W_PLAYOUT_ADVANCE] = 15000;
       w[W_RX_EARLY] = 60000;
@@ -248,13 +262,18 @@ package mfh_top_tb_cfg_pkg;
 
     // First failing rule of the configuration check, zero when it passes.
     // Code 14 needs the active set and applies only while the schedule runs.
-    function int check_code(tb_cfg active = null);
+    // With nominal set, cycles count 3.125 ns, as the check had it before the
+    // clock-rate margin, which the bench prints for comparison only.
+    function int check_code(tb_cfg active = null, bit nominal = 0);
       longint unsigned l, p, k, beats, packets, bytes, max_deadline, min_deadline;
+      longint num, den, start_ns;
       int unsigned mpp;
+      num = nominal ? 25 : CHECK_NUM;
+      den = nominal ? 8 : CHECK_DEN;
       l = layers();
       p = prbs();
       if (l < 1 || l > 16) return 1;
-      if (p < 1 || p > 275) return 2;
+      if (p < 1 || p > (nominal ? 275 : TB_MAX_PRB)) return 2;
       if (mtu() < 66 || mtu() > 9000) return 3;
       if (w[W_PACER_RATE][15:0] < 1 || w[W_PACER_RATE][15:0] > 625) return 12;
       for (int i = 1; i < 14; i++) if (offset(i) <= offset(i - 1)) return 4;
@@ -262,24 +281,25 @@ package mfh_top_tb_cfg_pkg;
       if (lead() < 40 || lead() > 1000) return 5;
       mpp   = max_pkt_prbs();
       beats = (32 + 48 * longint'(mpp) + 63) / 64;
-      if (8 * rx_late() < 8 * lead() + 25 * (beats + 16)) return 6;
+      if (den * longint'(rx_late()) < den * longint'(lead()) + num * longint'(beats + 16)) return 6;
       if (rx_early() <= rx_late()) return 7;
       k = 12 * p;
-      if (8 * longint'(rx_early()) > 8 * tmin(3) - 25 * longint'(k + 3328)) return 8;
+      if (den * longint'(rx_early()) >
+          den * tmin(3) - num * longint'(k + (nominal ? 3312 : CLEAR_CYCLES) + 16))
+        return 8;
       max_deadline = 0;
       for (int s = 0; s < 16; s++)
       if (longint'(w[W_UL_DEADLINE+s]) > max_deadline) max_deadline = longint'(w[W_UL_DEADLINE+s]);
       if (rx_early() + pa() + max_deadline + 10 >= longint'(tmin(4))) return 9;
       packets = l * ((p + mpp - 1) / mpp);
       bytes   = l * p * 48 + packets * (32 + longint'(w[W_PACER_OVERHEAD][7:0]));
-      if (50 * bytes > longint'(tmin(1)) * longint'(w[W_PACER_RATE][15:0])) return 10;
-      if (25 * k + 8 * lead() > 8 * longint'(tmin(1))) return 11;
+      if (16 * num * longint'(bytes) > den * tmin(1) * longint'(w[W_PACER_RATE][15:0])) return 10;
+      if (num * longint'(k) + den * longint'(lead()) > den * tmin(1)) return 11;
       min_deadline = longint'(w[W_UL_DEADLINE]);
       for (int s = 1; s < 16; s++)
       if (longint'(w[W_UL_DEADLINE+s]) < min_deadline) min_deadline = longint'(w[W_UL_DEADLINE+s]);
-      if (8 * longint'(w[W_UL_TX_OPEN]) + 25 * (longint'(UL_START_LAT_CYCLES) + beats - 1) >
-          8 * min_deadline)
-        return 13;
+      start_ns = (num * longint'(longint'(UL_START_LAT_CYCLES) + beats - 1) + den - 1) / den;
+      if (longint'(w[W_UL_TX_OPEN]) + start_ns > longint'(min_deadline)) return 13;
       if (active != null && changeover_fails(active)) return 14;
       return 0;
     endfunction

@@ -113,21 +113,25 @@ package mfh_top_tb_env_pkg;
 
     // TIME SOURCE
     // Piecewise timeline, 3.125 ns per cycle as a fractional accumulator in
-    // eighths of a ns. A new piece starts with a time step.
+    // eighths of a ns. A new piece starts with a time step. A piece may run
+    // fast or slow against clk_i by a whole number of ppm, which a step keeps.
     int seg_from[$];
     longint unsigned seg_ns[$];
     int seg_frac[$];
     bit seg_step[$];
+    int seg_ppm[$];
 
-    function void timeline_start(int c, longint unsigned t_ns);
+    function void timeline_start(int c, longint unsigned t_ns, int ppm = 0);
       seg_from.delete();
       seg_ns.delete();
       seg_frac.delete();
       seg_step.delete();
+      seg_ppm.delete();
       seg_from.push_back(c);
       seg_ns.push_back(t_ns);
       seg_frac.push_back(0);
       seg_step.push_back(0);
+      seg_ppm.push_back(ppm);
     endfunction
 
     function void timeline_step(int c, longint unsigned t_ns);
@@ -136,6 +140,7 @@ package mfh_top_tb_env_pkg;
       seg_ns.push_back(t_ns);
       seg_frac.push_back(0);
       seg_step.push_back(1);
+      seg_ppm.push_back(seg_ppm[$]);
     endfunction
 
     function int seg_of(int c);
@@ -143,13 +148,22 @@ package mfh_top_tb_env_pkg;
       return 0;
     endfunction
 
+    // One cycle of piece n in units of 10^-9 ns
+    function longint unsigned cycle_units(int n);
+      return 64'd3125 * longint'(1_000_000 + seg_ppm[n]);
+    endfunction
+
     // time_ns_i held during cycle c
     function longint unsigned time_in(int c);
       int n;
-      longint unsigned eighths;
+      longint unsigned eighths, units;
       n = seg_of(c);
-      eighths = longint'(seg_frac[n]) + 25 * longint'(c - seg_from[n]);
-      return seg_ns[n] + eighths / 8;
+      if (seg_ppm[n] == 0) begin
+        eighths = longint'(seg_frac[n]) + 25 * longint'(c - seg_from[n]);
+        return seg_ns[n] + eighths / 8;
+      end
+      units = longint'(seg_frac[n]) * 125_000_000 + longint'(c - seg_from[n]) * cycle_units(n);
+      return seg_ns[n] + units / 1_000_000_000;
     endfunction
 
     function longint unsigned block_time(int c);
@@ -162,8 +176,12 @@ package mfh_top_tb_env_pkg;
       longint unsigned need;
       n = seg_from.size() - 1;
       if (t_ns <= seg_ns[n]) return seg_from[n] + int'(TIME_LATENCY);
-      need = 8 * (t_ns - seg_ns[n]) - longint'(seg_frac[n]);
-      return seg_from[n] + int'(TIME_LATENCY) + int'((need + 24) / 25);
+      if (seg_ppm[n] == 0) begin
+        need = 8 * (t_ns - seg_ns[n]) - longint'(seg_frac[n]);
+        return seg_from[n] + int'(TIME_LATENCY) + int'((need + 24) / 25);
+      end
+      need = (t_ns - seg_ns[n]) * 1_000_000_000 - longint'(seg_frac[n]) * 125_000_000;
+      return seg_from[n] + int'(TIME_LATENCY) + int'((need + cycle_units(n) - 1) / cycle_units(n));
     endfunction
 
     // Slots of each offset table in which a first beat was checked
@@ -399,6 +417,14 @@ package mfh_top_tb_env_pkg;
       end
       if (irq[0] == irq[1]) bench_error($sformatf("commit ended with IRQ_STATUS 0x%0x", irq));
       if (code != 0) model.hit($sformatf("check_code_%0d", code));
+      begin
+        int code_new, code_nominal;
+        code_new = cfg.check_code(running_now ? cfg_active : null);
+        code_nominal = cfg.check_code(running_now ? cfg_active : null, 1);
+        if (code_new != code_nominal)
+          $display("INFO %s check rules differ: code %0d with the clock-rate margin, %0d without",
+                   test_name, code_new, code_nominal);
+      end
       if (code != cfg.check_code(running_now ? cfg_active : null))
         bench_error($sformatf("commit: check code %0d, expected %0d", code,
                               cfg.check_code(running_now ? cfg_active : null)));

@@ -3,7 +3,6 @@ package mfh_top_tb_model_pkg;
   import mfh_top_tb_cfg_pkg::*;
 
   localparam longint unsigned HOLDOFF_NS = 11000;
-  localparam int CLEAR_CYCLES = 3312;
   localparam int CLEAR_SLACK = 16;  // a cleared slot is FREE at most this late
   localparam int DECIDE_SPAN = 4;  // a slot leaving this many cycles after a first beat cuts the lookup
   localparam int ROW_CHECK_LAT = 5;  // beat taken to its slot check

@@ -1903,6 +1903,417 @@ task t_abandon_before_instant();
   read_counters();
 endtask
 
+// TIME STEP OR STOP DURING AN ALIGNMENT
+
+// ENABLE set with its access phase in cycle w and cleared with its access
+// phase in cycle x, the two transfers back to back when x is w + 2
+task enable_then_stop(int w, int x);
+  if (x < w + 2) bench_error($sformatf("stop in cycle %0d too close to the enable in %0d", x, w));
+  if (vif.cyc > w - 2) bench_error($sformatf("enable meant for cycle %0d asked in %0d", w, vif.cyc));
+  wait_cycle(w - 2);
+  @(negedge vif.clk);
+  vif.psel_i = 1;
+  vif.penable_i = 0;
+  vif.pwrite_i = 1;
+  vif.paddr_i = APB_AW'(A_CTRL);
+  vif.pwdata_i = CTRL_ENABLE;
+  vif.pstrb_i = 4'hF;
+  vif.pprot_i = 3'b000;
+  @(negedge vif.clk);
+  vif.penable_i = 1;
+  if (vif.cyc != w) bench_error($sformatf("ENABLE written in cycle %0d, meant for %0d", vif.cyc, w));
+  @(negedge vif.clk);
+  if (apb_err_seen !== 1'b0 || apb_ready_seen !== 1'b1) bench_error("ENABLE write not taken cleanly");
+  note_enable(w);
+  if (x > w + 2) begin
+    vif.psel_i = 0;
+    vif.penable_i = 0;
+    wait_cycle(x - 2);
+    @(negedge vif.clk);
+    vif.psel_i = 1;
+  end
+  vif.penable_i = 0;
+  vif.pwdata_i  = 0;
+  @(negedge vif.clk);
+  vif.penable_i = 1;
+  if (vif.cyc != x) bench_error($sformatf("ENABLE cleared in cycle %0d, meant for %0d", vif.cyc, x));
+  @(negedge vif.clk);
+  if (apb_err_seen !== 1'b0 || apb_ready_seen !== 1'b1) bench_error("ENABLE clear not taken cleanly");
+  vif.psel_i = 0;
+  vif.penable_i = 0;
+  vif.pwrite_i = 0;
+  note_disable(x);
+endtask
+
+// An enable in cycle w, then a time step with its step cycle in w + gap, or
+// ENABLE cleared with its access phase in w + gap. The schedule must then
+// come back through the step's own alignment or a new enable.
+task t_align_abandon(bit by_step, int gap);
+  tb_cfg c;
+  tb_sym n2, s;
+  int w, skipped;
+  longint unsigned t_new, q;
+  logic [31:0] v;
+  c = small_cfg(8, 4);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000 + 777);
+  apply_reset();
+  wait_ready();
+  commit_ok(c);
+  w = vif.cyc + 40;
+  skipped = 0;
+  if (by_step) begin
+    q = (block_time(w) + c.pa() + c.rx_early()) / c.period() + 3;
+    n2 = sym(q, 4);
+    t_new = n2.w_ns - HOLDOFF_NS - 2;
+    skipped = skipped_before(n2, t_new);
+    timeline_step(w + gap - int'(TIME_LATENCY), t_new);
+    enable_at(w);
+    $display("INFO %s enable in cycle %0d, step cycle %0d, %0d symbols in the skip window",
+             test_name, w, w + gap, skipped);
+    wait_cycle(cycle_at(n2.w_ns) - 4);
+    s = n2;
+    run_symbols(s, 3);
+    wait_played(sym_before(s));
+    expect_counter(C_TIME_STEPS, 1);
+  end else begin
+    enable_then_stop(w, w + gap);
+    $display("INFO %s enable in cycle %0d, cleared in cycle %0d", test_name, w, w + gap);
+    wait_cycles(400);
+    reg_read(A_STATUS, v);
+    if (v[0]) bench_error("STATUS.RUNNING high after ENABLE was cleared");
+    expect_counter(C_TIME_STEPS, 0);
+    enable_schedule();
+    s = sym(enable_q, enable_i);
+    run_symbols(s, 3);
+    wait_played(sym_before(s));
+  end
+  expect_counter(C_ABANDONED, skipped);
+  read_counters();
+endtask
+
+// A time step whose skip window holds three symbols, and ENABLE cleared with
+// its access phase in the step cycle A, so the stop abandons in A + 2 inside
+// the step's alignment. The skipped symbols still count in ABANDONED, which
+// is read once every skipped window has passed.
+task t_step_then_stop();
+  tb_cfg c;
+  tb_sym s, k, x;
+  int a, held;
+  c = small_cfg(4, 2);
+  c.set_even(4000);
+  c.w[W_RX_EARLY] = 1400;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 3; n++) begin
+    run_symbols(s, 3);
+    wr(A_COUNTER + 4 * C_ABANDONED, 0);
+    wr(A_COUNTER + 4 * C_TIME_STEPS, 0);
+    a = vif.cyc + 100 + 400 * n;
+    // symbols holding a DL slot in A - 1: window open, last beat not yet left
+    held = 0;
+    x = sym(s.q > 0 ? s.q - 1 : 0, s.i);
+    for (int m = 0; m < 20; m++) begin
+      if (cycle_at(x.w_ns) <= a - 1 && cycle_at(x.p_ns) + int'(c.k_res()) - 1 >= a) held++;
+      x = sym_after(x);
+    end
+    k = sym(s.q + 4, 2);
+    timeline_step(a - int'(TIME_LATENCY), k.w_ns - 500);
+    stop_schedule_at(a + 2);
+    $display("INFO %s probe %0d: step cycle %0d, stop abandon cycle %0d, %0d symbols held a slot",
+             test_name, n, a, a + 2, held);
+    wait_cycles(5000);
+    expect_counter(C_ABANDONED, held + 3);
+    expect_counter(C_TIME_STEPS, 1);
+    read_counters();
+    enable_schedule();
+    s = sym(enable_q, enable_i);
+  end
+  run_symbols(s, 3);
+  wait_played(sym_before(s));
+  read_counters();
+endtask
+
+// CLOCK RATE OF PTP TIME IN THE CHECK
+
+// Symbols in pairs gap ns apart, a pair every pitch ns, seven pairs a slot
+function void pair_offsets(tb_cfg c, int unsigned gap, int unsigned pitch);
+  for (int i = 0; i < 14; i++) c.w[W_SYM_OFFSET+i] = 32'((i / 2) * pitch + (i % 2) * gap);
+  c.w[W_SLOT_PERIOD] = 32'(7 * pitch);
+endfunction
+
+// Eight layers by 275 PRBs with the pairs gap ns apart
+function tb_cfg pair_cfg(int unsigned gap);
+  tb_cfg c;
+  c = small_cfg(275, 8);
+  pair_offsets(c, gap, 25000);
+  c.w[W_PLAYOUT_ADVANCE] = 5000;
+  c.w[W_RX_EARLY] = 14000;
+  c.w[W_RX_LATE] = 1000;
+  c.w[W_PREFETCH_LEAD] = 50;
+  for (int l = 0; l < 16; l++) c.w[W_UL_DEADLINE+l] = 20000;
+  return c;
+endfunction
+
+// PTP time 100 ppm fast. Pairs 10,363 ns apart pass the check only without
+// the clock-rate margin, and the second symbol of a pair then meets the
+// play-out of the first. The set must be refused with code 11, and the set
+// one margin inside must then play every symbol.
+task t_check_rate_code11();
+  tb_cfg passing, outside;
+  tb_sym s, last;
+  int code;
+  longint unsigned slot;
+  passing = pair_cfg(10383);
+  outside = pair_cfg(10363);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000, 100);
+  apply_reset();
+  wait_ready();
+  commit_ok(passing);
+  commit(outside, code, slot);
+  if (code != 11) bench_error($sformatf("pairs 10,363 ns apart gave code %0d, expected 11", code));
+  enable_schedule();
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 28; n++) begin
+    last = s;
+    run_symbols(s, 1);
+  end
+  wait_played(last);
+  expect_counter(C_ABANDONED, 0);
+  read_counters();
+endtask
+
+// The set just inside code 11 with PTP time ppm fast plays every symbol,
+// every first beat on its instant
+task t_check_rate_inside(int ppm);
+  tb_cfg c;
+  tb_sym s, last;
+  c = pair_cfg(10383);
+  bring_up_rate(c, ppm);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 28; n++) begin
+    last = s;
+    run_symbols(s, 1);
+  end
+  wait_played(last);
+  expect_counter(C_ABANDONED, 0);
+  read_counters();
+  if (first_exact_pass < 28)
+    bench_error($sformatf("only %0d first beats checked on their instant", first_exact_pass));
+endtask
+
+task bring_up_rate(tb_cfg cfg, int ppm);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000, ppm);
+  apply_reset();
+  wait_ready();
+  commit_ok(cfg);
+  enable_schedule();
+endtask
+
+// Codes 6, 8, 10, 11 and 13 each just inside the rule with the clock-rate
+// margin, and just outside it while still inside the rule without it
+task t_check_rate_limits();
+  tb_cfg c, passing, outside;
+  int code;
+  longint unsigned slot;
+  int rules[5] = '{6, 8, 10, 11, 13};
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+  foreach (rules[n]) begin
+    c = small_cfg(8, 4);
+    passing = c.copy();
+    outside = c.copy();
+    case (rules[n])
+      // lead + 157 cycles: 591.58 ns
+      6: begin
+        passing.w[W_RX_LATE]  = 592;
+        outside.w[W_RX_LATE] = 591;
+      end
+      // 14,400 - 3,424 cycles: 3,679.2 ns
+      8: begin
+        passing.w[W_RX_EARLY]  = 3679;
+        outside.w[W_RX_EARLY] = 3680;
+      end
+      // 16 x 1,760 / 20 cycles: 4,408.6 ns
+      10: begin
+        passing.w[W_PACER_RATE] = 20;
+        passing.set_even(4409);
+        passing.w[W_RX_EARLY] = 2400;
+        outside = passing.copy();
+        outside.set_even(4408);
+      end
+      // 3,300 cycles + 50 ns: 10,382.64 ns
+      11: begin
+        passing = pair_cfg(10383);
+        outside = pair_cfg(10382);
+      end
+      // ceil(148 cycles) = 464 ns before the 10,000 ns deadline
+      13: begin
+        passing.w[W_UL_TX_OPEN]  = 9536;
+        outside.w[W_UL_TX_OPEN] = 9537;
+      end
+      default: ;
+    endcase
+    if (outside.check_code(null, 1) != 0)
+      bench_error($sformatf("the set outside rule %0d fails the check without the margin too", rules[n]));
+    commit(outside, code, slot);
+    if (code != rules[n])
+      bench_error($sformatf("just outside rule %0d: code %0d, expected %0d", rules[n], code, rules[n]));
+    commit(passing, code, slot);
+    if (code != 0) bench_error($sformatf("just inside rule %0d: code %0d, expected 0", rules[n], code));
+  end
+  read_counters();
+endtask
+
+// The set just inside code 10 drains every UL symbol while PTP time runs
+// 1,000 ppm fast, four 8-PRB packets a symbol at PACER_RATE 20
+task t_check_rate_drain();
+  tb_cfg c;
+  tb_sym s, last;
+  c = ul_cfg(8, 4, 4409);
+  c.w[W_PACER_RATE] = 20;
+  c.w[W_RX_EARLY] = 2400;
+  tready_mode = TREADY_HIGH;
+  bring_up_rate(c, 1000);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 20; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    ul_describe_all(s, 4);
+    comb_send(s, cycle_at(s.s_ns) + 8);
+    last = s;
+    s = sym_after(s);
+  end
+  ul_wait_done(last);
+  read_counters();
+  expect_counter(C_UL_PACKETS, 80);
+  expect_counter(C_UL_OVERRUN, 0);
+  expect_counter(C_UL_LATE, 0);
+endtask
+
+// U-PLANE FRAME WITH AN EMPTY LAST BEAT
+
+// Adds beats with no byte kept after the frame's last one
+function tb_frame with_empty_beats(tb_frame f, int beats);
+  for (int n = 0; n < beats; n++) f.data.push_back('0);
+  f.keep_last = '0;
+  return f;
+endfunction
+
+// Packets of 2, 6, 10 and 14 PRBs, each a whole number of full beats,
+// followed by a last beat with tkeep zero, so their length is still 32 + 48
+// x count. They must be accepted and played. Two empty beats make the frame
+// too long, and a header-only frame with an empty second beat is 64 bytes.
+task t_uplane_empty_last_beat();
+  tb_cfg c;
+  tb_sym s;
+  int cw;
+  int unsigned counts[4] = '{2, 6, 10, 14};
+  c = small_cfg(16, 4);
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 2; n++) begin
+    wait_cycle(cycle_at(s.w_ns) - 4);
+    cw = cycle_at(s.w_ns) + 1;
+    for (int l = 0; l < 4; l++) begin
+      int unsigned st = 2 * n;
+      send(cplane(2, l, s.label, l, st, counts[l], next_seq(2, l)), cw, 0, 20 * n);
+      send(with_empty_beats(uplane(l, s.label, l, st, counts[l], next_seq(1, l)), 1), cw, 0, 20 * n);
+    end
+    s = sym_after(s);
+  end
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  cw = cycle_at(s.w_ns) + 1;
+  // two empty beats: 192 bytes for 2 PRBs, malformed
+  send(cplane(2, 0, s.label, 0, 0, 2, next_seq(2, 0)), cw);
+  send(with_empty_beats(uplane(0, s.label, 0, 0, 2, next_seq(1, 0)), 2), cw);
+  // DL and UL header-only frames with an empty second beat, malformed, and
+  // the packet of the refused descriptor, unmatched
+  send(with_empty_beats(cplane(2, 1, s.label, 1, 0, 2, seq_next[1][1]), 1), cw);
+  send(uplane(1, s.label, 1, 0, 2, next_seq(1, 1)), cw);
+  send(with_empty_beats(cplane(3, 2, s.label, 2, 0, 2, seq_next[2][2]), 1), cw);
+  // an ordinary packet
+  send(cplane(2, 3, s.label, 3, 0, 6, next_seq(2, 3)), cw);
+  send(uplane(3, s.label, 3, 0, 6, next_seq(1, 3)), cw);
+  wait_played(s);
+  read_counters();
+  expect_counter(C_RX_ACCEPT_U, 9);
+  expect_counter(C_RX_ACCEPT_C, 10);
+  expect_counter(C_RX_MALFORMED, 3);
+  expect_counter(C_RX_UNMATCHED, 1);
+endtask
+
+// LAYOUT BUILD, MAX_PRB_P = 64
+
+// Reset values and the PRB limit of the configuration check
+task t64_carrier_limit();
+  tb_cfg c;
+  int code;
+  longint unsigned slot;
+  logic [31:0] v;
+  int unsigned bad_prbs[3] = '{65, 275, 0};
+  if (TB_MAX_PRB != 64) bench_error($sformatf("test built for MAX_PRB_P = %0d, meant for 64", TB_MAX_PRB));
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_cycle(rst_release + CLEAR_CYCLES - 40);
+  reg_read(A_STATUS, v);
+  if (v[2]) bench_error($sformatf("STATUS.READY high %0d cycles after reset", vif.cyc - rst_release));
+  wait_ready();
+  reg_read(A_SHADOW + 4 * W_CARRIER, v);
+  reg_read(A_ACTIVE + 4 * W_CARRIER, v);
+  if (v !== 32'h0010_0040) bench_error($sformatf("active CARRIER reads 0x%08x after reset, expected 0x00100040", v));
+  foreach (bad_prbs[n]) begin
+    c = new();
+    c.set_carrier(bad_prbs[n], 16);
+    commit(c, code, slot);
+    if (code != 2) bench_error($sformatf("%0d PRBs gave code %0d, expected 2", bad_prbs[n], code));
+    reg_read(A_ACTIVE + 4 * W_CARRIER, v);
+    if (v !== 32'h0010_0040) bench_error($sformatf("active CARRIER 0x%08x after a refused set", v));
+  end
+  c = new();
+  c.set_carrier(64, 8);
+  commit(c, code, slot);
+  if (code != 0) bench_error($sformatf("64 PRBs gave code %0d, expected 0", code));
+  read_counters();
+endtask
+
+// Full DL traffic at 16 layers by 64 PRBs, with sets of 65 and 275 PRBs
+// committed under it, which must be refused and leave the carrier as it was
+task t64_full_traffic();
+  tb_cfg c, wide;
+  tb_sym s;
+  int code;
+  longint unsigned slot;
+  logic [31:0] v;
+  int unsigned wide_prbs[2] = '{65, 275};
+  c = small_cfg(64, 16);
+  c.w[W_RX_EARLY] = 5000;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  traffic_stop = 0;
+  traffic_gap = 0;
+  traffic_desc_mask = 16'hFFFF;
+  traffic_data_mask = 16'hFFFF;
+  traffic_safe = c;
+  fork
+    traffic_loop(s, cycle_at(s.w_ns) + 3 * 21504);
+    begin
+      foreach (wide_prbs[n]) begin
+        wait_cycles(14000);
+        wide = c.copy();
+        wide.set_carrier(wide_prbs[n], 16);
+        commit(wide, code, slot);
+        if (code != 2)
+          bench_error($sformatf("%0d PRBs under traffic gave code %0d, expected 2", wide_prbs[n], code));
+        reg_read(A_ACTIVE + 4 * W_CARRIER, v);
+        if (v !== c.w[W_CARRIER]) bench_error($sformatf("active CARRIER 0x%08x after a refused set", v));
+      end
+    end
+  join
+  traffic_safe = null;
+  wait_cycles(2000);
+  read_counters();
+endtask
+
 task add_dl_cover_names();
   string names[] = '{
       "slot_left_during_lookup",
@@ -1957,6 +2368,26 @@ task run_test(string name);
     "top_abandon_near_first_beat": t_abandon_near_first_beat();
     "top_abandon_at_refusal": t_abandon_at_refusal();
     "top_abandon_before_instant": t_abandon_before_instant();
+    "top_align_step_2": t_align_abandon(1, 2);
+    "top_align_step_3": t_align_abandon(1, 3);
+    "top_align_step_100": t_align_abandon(1, 100);
+    "top_align_step_256": t_align_abandon(1, 256);
+    "top_align_step_257": t_align_abandon(1, 257);
+    "top_align_step_260": t_align_abandon(1, 260);
+    "top_align_stop_2": t_align_abandon(0, 2);
+    "top_align_stop_3": t_align_abandon(0, 3);
+    "top_align_stop_100": t_align_abandon(0, 100);
+    "top_align_stop_256": t_align_abandon(0, 256);
+    "top_align_stop_257": t_align_abandon(0, 257);
+    "top_step_then_stop": t_step_then_stop();
+    "top_check_rate_code11": t_check_rate_code11();
+    "top_check_rate_inside_1000ppm": t_check_rate_inside(1000);
+    "top_check_rate_inside_1953ppm": t_check_rate_inside(1953);
+    "top_check_rate_limits": t_check_rate_limits();
+    "top_check_rate_drain": t_check_rate_drain();
+    "top_uplane_empty_last_beat": t_uplane_empty_last_beat();
+    "top64_carrier_limit": t64_carrier_limit();
+    "top64_full_traffic": t64_full_traffic();
     default: run_ul_test(name);
   endcase
 endtask

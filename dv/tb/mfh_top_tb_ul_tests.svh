@@ -1126,6 +1126,195 @@ task t_ul_pacer_commit_under_stall();
   expect_counter(C_UL_KILLED, 0);
 endtask
 
+// SHORT SECTIONS BACK TO BACK
+
+// Idle cycles between the frames of tx_log from index first on, where the
+// next frame could have left right behind the one before. With tready high a
+// start lies 8 cycles before its offer, so a frame of beats beats started in
+// t is followed back to back by a start in t + beats, which the scheduler may
+// make when the bucket holds the charge then and some frame not yet started
+// belongs to a symbol eligible by then. The bucket is full at the first start
+// and is followed from the starts seen. Returns the idle cycles between the
+// frames, and reports every gap the rules did not call for.
+function int ul_idle_checked(int first, int eligible_from[int], output int missed);
+  tb_cfg c;
+  longint rate, overhead, cap, level, charge;
+  int idle, prev_start, prev_beats, start, next;
+  c = cfg_active;
+  rate = longint'(c.w[W_PACER_RATE][15:0]);
+  overhead = longint'(c.w[W_PACER_OVERHEAD][7:0]);
+  cap = 16 * (32 + 48 * longint'(c.max_pkt_prbs()) + overhead);
+  level = cap;
+  idle = 0;
+  missed = 0;
+  for (int i = first; i < tx_log.size(); i++) begin
+    start  = tx_log[i].o_first - int'(UL_START_LAT);
+    charge = 16 * (longint'(tx_log[i].bytes) + overhead);
+    if (i > first) begin
+      bit waiting;
+      prev_start = tx_log[i-1].o_first - int'(UL_START_LAT);
+      prev_beats = (tx_log[i-1].bytes + 63) / 64;
+      next = prev_start + prev_beats;
+      // bucket from the cycle after the previous start to the back-to-back start
+      for (int t = prev_start + 1; t < next; t++) level = (level + rate > cap) ? cap : level + rate;
+      waiting = 0;
+      for (int j = i; j < tx_log.size(); j++)
+      if (eligible_from.exists(int'(tx_log[j].hdr.symbol)) &&
+          eligible_from[int'(tx_log[j].hdr.symbol)] <= next)
+        waiting = 1;
+      if (start != next && waiting && level + rate >= charge) begin
+        missed++;
+        if (missed <= 5)
+          bench_error($sformatf(
+                      "UL frame of symbol %0d stream %0d section %0d started in cycle %0d, %0d cycles after the start the pacer and the start rules allowed back to back",
+                      tx_log[i].hdr.symbol, tx_log[i].hdr.stream, tx_log[i].hdr.section % 16,
+                      start, start - next));
+      end
+      for (int t = next; t < start; t++) level = (level + rate > cap) ? cap : level + rate;
+      idle += tx_log[i].o_first - tx_log[i-1].last_take - 1;
+    end
+    if (level + rate < charge)
+      bench_error($sformatf("UL frame started in cycle %0d without its charge in the bucket", start));
+    level = (level + rate - charge > cap) ? cap : level + rate - charge;
+  end
+  return idle;
+endfunction
+
+// Section order stream by stream, entries 0 to 3, streams as listed
+function string ul_short_order(int unsigned streams[$]);
+  string text = "";
+  foreach (streams[n]) for (int e = 0; e < 4; e++) text = {text, $sformatf(" %0d.%0d", streams[n], e)};
+  return text;
+endfunction
+
+// Four one-PRB sections on every stream of a 16-layer by 8-PRB symbol, 64
+// frames of two beats, which leave back to back from a full bucket
+task t_ul_short_back_to_back();
+  tb_cfg c;
+  tb_sym s;
+  int idle, missed;
+  int eligible_from[int];
+  int unsigned streams[$];
+  c = ul_cfg(8, 16, 8000);
+  c.w[W_MTU] = 9000;
+  c.w[W_PACER_RATE] = 625;
+  c.w[W_PACER_OVERHEAD] = 24;
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  wait_cycle(cycle_at(s.w_ns) - 4);
+  for (int l = 0; l < 16; l++) for (int e = 0; e < 4; e++) ul_describe(s, l, e, 2 * e, 1);
+  comb_send(s, cycle_at(s.s_ns) + 8, -1, 1);
+  eligible_from[s.label] = cycle_at(s.s_ns) + 8 + int'(c.k_res()) - 1 + 32;
+  ul_wait_done(s);
+  for (int l = 0; l < 16; l++) streams.push_back(l);
+  if (ul_order_of(s.label) != ul_short_order(streams))
+    bench_error($sformatf("sections left in order%s", ul_order_of(s.label)));
+  idle = ul_idle_checked(0, eligible_from, missed);
+  $display("INFO %s %0d frames, first offered in cycle %0d, %0d idle cycles between them",
+           test_name, tx_log.size(), tx_log.size() > 0 ? tx_log[0].o_first : -1, idle);
+  if (idle != 0)
+    bench_error($sformatf("%0d idle cycles between 64 frames that the full bucket let go back to back", idle));
+  read_counters();
+  expect_counter(C_UL_PACKETS, 64);
+  expect_counter(C_UL_BYTES, 64 * 80);
+  expect_counter(C_UL_LATE, 0);
+endtask
+
+// Short sections of two pending symbols, the newer one completed first, with
+// deadlines falling with the stream. The newer symbol drains until the older
+// one completes and goes ahead of it, then the newer one ends, so the class
+// changes within a symbol and the symbol changes twice, all back to back.
+task t_ul_short_symbol_change();
+  tb_cfg c;
+  tb_sym s0, s1;
+  int idle, missed, x;
+  int eligible_from[int];
+  int unsigned streams[$];
+  c = ul_cfg(8, 16, 8000);
+  c.w[W_PACER_RATE] = 625;
+  for (int l = 0; l < 16; l++) c.w[W_UL_DEADLINE+l] = 10000 - 100 * l;
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s0 = sym(enable_q, enable_i);
+  s1 = sym_after(s0);
+  wait_cycle(cycle_at(s0.w_ns) - 4);
+  for (int l = 0; l < 16; l++) for (int e = 0; e < 4; e++) ul_describe(s0, l, e, 2 * e + (l % 2), 1);
+  wait_cycle(cycle_at(s1.w_ns) - 4);
+  for (int l = 0; l < 16; l++) for (int e = 0; e < 4; e++) ul_describe(s1, l, e, 7 - 2 * e, 1);
+  x = cycle_at(s1.s_ns) + 8;
+  comb_send(s1, x, -1, 1);
+  comb_send(s0, x + int'(c.k_res()), -1, 1);
+  eligible_from[s1.label] = x + int'(c.k_res()) - 1 + 32;
+  eligible_from[s0.label] = x + 2 * int'(c.k_res()) - 1 + 32;
+  ul_wait_done(s1);
+  for (int l = 15; l >= 0; l--) streams.push_back(l);
+  $display("INFO %s symbol %0d:%s", test_name, s0.label, ul_order_of(s0.label));
+  $display("INFO %s symbol %0d:%s", test_name, s1.label, ul_order_of(s1.label));
+  if (ul_order_of(s0.label) != ul_short_order(streams))
+    bench_error($sformatf("symbol %0d left in order%s", s0.label, ul_order_of(s0.label)));
+  if (ul_order_of(s1.label) != ul_short_order(streams))
+    bench_error($sformatf("symbol %0d left in order%s", s1.label, ul_order_of(s1.label)));
+  begin
+    int changes = 0;
+    for (int i = 1; i < tx_log.size(); i++) if (tx_log[i].hdr.symbol != tx_log[i-1].hdr.symbol) changes++;
+    if (changes != 2)
+      bench_error($sformatf("the frames changed symbol %0d times, expected twice", changes));
+  end
+  idle = ul_idle_checked(0, eligible_from, missed);
+  $display("INFO %s %0d frames, %0d idle cycles between them, %0d where a start was allowed",
+           test_name, tx_log.size(), idle, missed);
+  read_counters();
+  expect_counter(C_UL_PACKETS, 128);
+  expect_counter(C_UL_LATE, 0);
+endtask
+
+// Three symbols 550 ns apart in each slot, each with four one-PRB sections
+// on all 16 streams at MTU 66, so the pacer alone paces 64 frames of one
+// PRB per symbol. Every frame must leave, three slots in a row.
+task t_ul_short_no_loss();
+  tb_cfg c;
+  tb_sym s, t, last;
+  int idle, missed;
+  int eligible_from[int];
+  c = ul_cfg(4, 16, 8000);
+  for (int i = 0; i < 14; i++)
+  c.w[W_SYM_OFFSET+i] = (i < 3) ? 32'(550 * i) : 32'(11000 + 4000 * (i - 3));
+  c.w[W_SLOT_PERIOD] = 62000;
+  c.w[W_MTU] = 66;
+  c.w[W_PACER_RATE] = 625;
+  c.w[W_PACER_OVERHEAD] = 24;
+  c.w[W_PLAYOUT_ADVANCE] = 2000;
+  c.w[W_RX_EARLY] = 400;
+  c.w[W_RX_LATE] = 100;
+  c.w[W_PREFETCH_LEAD] = 40;
+  set_deadlines(c, 10000);
+  tready_mode = TREADY_HIGH;
+  bring_up(c);
+  s = sym(enable_q, enable_i);
+  while (s.i != 0) s = sym_after(s);
+  for (int q = 0; q < 3; q++) begin
+    for (int i = 0; i < 3; i++) begin
+      t = sym(s.q + q, i);
+      wait_cycle(cycle_at(t.w_ns) - 4);
+      for (int l = 0; l < 16; l++) for (int e = 0; e < 4; e++) ul_describe(t, l, e, e, 1);
+      comb_send(t, cycle_at(t.s_ns) + 2, -1, 1);
+      eligible_from[t.label] = cycle_at(t.s_ns) + 2 + int'(c.k_res()) - 1 + 32;
+      last = t;
+    end
+  end
+  ul_wait_done(last);
+  idle = ul_idle_checked(0, eligible_from, missed);
+  $display("INFO %s %0d frames, %0d idle cycles between them, %0d where a start was allowed back to back",
+           test_name, tx_log.size(), idle, missed);
+  read_counters();
+  expect_counter(C_UL_OVERRUN, 0);
+  expect_counter(C_UL_LATE, 0);
+  expect_counter(C_UL_KILLED, 0);
+  expect_counter(C_UL_PACKETS, 9 * 64);
+  expect_counter(C_UL_BYTES, 9 * 64 * 80);
+endtask
+
 // Uplink tests
 task run_ul_test(string name);
   case (name)
@@ -1162,6 +1351,9 @@ task run_ul_test(string name);
     "top_ul_expiry_on_held_last_beat": t_ul_release_on_held_last_beat(0);
     "top_ul_overrun_on_held_last_beat": t_ul_release_on_held_last_beat(1);
     "top_ul_pacer_commit_under_stall": t_ul_pacer_commit_under_stall();
+    "top_ul_short_back_to_back": t_ul_short_back_to_back();
+    "top_ul_short_symbol_change": t_ul_short_symbol_change();
+    "top_ul_short_no_loss": t_ul_short_no_loss();
     default: run_concurrent_test(name);
   endcase
 endtask

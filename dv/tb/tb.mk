@@ -21,3 +21,20 @@ $(TB_BIN): $(shell cat $(RTL_F)) $(TB_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
 .PHONY: test-top
 test-top: $(TB_BIN)
 	@JOBS=$(JOBS) bash dv/common/run_each.sh $(TB_BIN) "$(TB_TESTS)" $(TB_BUILD) 600 top_cover_points
+
+# The layout size, MAX_PRB_P = 64, built once more for the few tests that need it
+TB64_BUILD := $(BUILD)/tb64
+TB64_BIN   := $(TB64_BUILD)/Vmfh_top_tb
+TB64_TESTS := $(TB_DIR)/tests_64.txt
+
+TEST_TARGETS += test-top-64
+
+$(TB64_BIN): $(shell cat $(RTL_F)) $(TB_SRCS) $(TB_DIR)/mfh_top_tb_tests.svh \
+            $(TB_DIR)/mfh_top_tb_ul_tests.svh $(TB_DIR)/mfh_top_tb_concurrent_tests.svh $(TB_DIR)/tb.mk
+	+@$(call vl_build,$(TB64_BUILD),mfh_top_tb,--assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique $(TOP_GROUPS) $(INC) +incdir+$(TB_DIR) \
+	  +define+MFH_TB_MAX_PRB=64 $(RTL_SRCS) $(TB_SRCS),$(TOP_OPT))
+
+.PHONY: test-top-64
+test-top-64: $(TB64_BIN)
+	@JOBS=$(JOBS) bash dv/common/run_each.sh $(TB64_BIN) "$(TB64_TESTS)" $(TB64_BUILD) 600
