@@ -1946,49 +1946,61 @@ task enable_then_stop(int w, int x);
 endtask
 
 // An enable in cycle w, then a time step with its step cycle in w + gap, or
-// ENABLE cleared with its access phase in w + gap. The schedule must then
-// come back through the step's own alignment or a new enable.
+// ENABLE cleared with its access phase in w + gap. Three probes: a step far
+// forward, one back and one a little forward, or a stop followed by a new
+// enable at once, 400 cycles later, and after the clear. The schedule must
+// come back through the step's own alignment or the new enable.
 task t_align_abandon(bit by_step, int gap);
   tb_cfg c;
   tb_sym n2, s;
-  int w, skipped;
-  longint unsigned t_new, q;
+  int w, x, skipped, cw;
+  longint unsigned t_new, t_now, base, q;
   logic [31:0] v;
   c = small_cfg(8, 4);
   timeline_start(vif.cyc + 2, 64'd1_000_000_000 + 777);
   apply_reset();
   wait_ready();
   commit_ok(c);
-  w = vif.cyc + 40;
-  skipped = 0;
-  if (by_step) begin
-    q = (block_time(w) + c.pa() + c.rx_early()) / c.period() + 3;
-    n2 = sym(q, 4);
-    t_new = n2.w_ns - HOLDOFF_NS - 2;
-    skipped = skipped_before(n2, t_new);
-    timeline_step(w + gap - int'(TIME_LATENCY), t_new);
-    enable_at(w);
-    $display("INFO %s enable in cycle %0d, step cycle %0d, %0d symbols in the skip window",
-             test_name, w, w + gap, skipped);
-    wait_cycle(cycle_at(n2.w_ns) - 4);
-    s = n2;
-    run_symbols(s, 3);
+  for (int probe = 0; probe < 3; probe++) begin
+    skipped = 0;
+    w = vif.cyc + 40;
+    if (by_step) begin
+      t_now = block_time(vif.cyc);
+      base = (probe == 0) ? t_now + 1_000_000 : (probe == 1) ? t_now - 2_000_000 : t_now + 30_000;
+      q = (base + c.pa() + c.rx_early()) / c.period() + 1;
+      n2 = sym(q, 4 + probe);
+      t_new = n2.w_ns - HOLDOFF_NS - 2;
+      skipped = skipped_before(n2, t_new);
+      timeline_step(w + gap - int'(TIME_LATENCY), t_new);
+      enable_at(w);
+      $display("INFO %s probe %0d: enable in cycle %0d, step cycle %0d to %0d ns, %0d skipped",
+               test_name, probe, w, w + gap, t_new, skipped);
+      s = n2;
+    end else begin
+      x = w + gap;
+      enable_then_stop(w, x);
+      $display("INFO %s probe %0d: enable in cycle %0d, cleared in cycle %0d", test_name, probe,
+               w, x);
+      if (probe == 0) begin
+        reg_write(A_CTRL, CTRL_ENABLE, 4'hF, cw);
+        note_enable(cw);
+      end else begin
+        wait_cycles(probe == 1 ? 400 : 3400);
+        reg_read(A_STATUS, v);
+        if (v[0]) bench_error("STATUS.RUNNING high after ENABLE was cleared");
+        enable_schedule();
+      end
+      s = sym(enable_q, enable_i);
+    end
+    run_symbols(s, 2);
     wait_played(sym_before(s));
-    expect_counter(C_TIME_STEPS, 1);
-  end else begin
-    enable_then_stop(w, w + gap);
-    $display("INFO %s enable in cycle %0d, cleared in cycle %0d", test_name, w, w + gap);
-    wait_cycles(400);
-    reg_read(A_STATUS, v);
-    if (v[0]) bench_error("STATUS.RUNNING high after ENABLE was cleared");
-    expect_counter(C_TIME_STEPS, 0);
-    enable_schedule();
-    s = sym(enable_q, enable_i);
-    run_symbols(s, 3);
-    wait_played(sym_before(s));
+    expect_counter(C_TIME_STEPS, by_step ? probe + 1 : 0);
+    expect_counter(C_ABANDONED, skipped);
+    read_counters();
+    disable_schedule();
+    wait_cycles(3400);
+    wr(A_COUNTER + 4 * C_ABANDONED, 0);
   end
-  expect_counter(C_ABANDONED, skipped);
-  read_counters();
 endtask
 
 // A time step whose skip window holds three symbols, and ENABLE cleared with
@@ -2244,6 +2256,16 @@ endtask
 
 // LAYOUT BUILD, MAX_PRB_P = 64
 
+// As bring_up, with CARRIER written even where it equals its reset value
+task bring_up_64(tb_cfg cfg);
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+  wr(A_SHADOW + 4 * W_CARRIER, cfg.w[W_CARRIER]);
+  commit_ok(cfg);
+  enable_schedule();
+endtask
+
 // Reset values and the PRB limit of the configuration check
 task t64_carrier_limit();
   tb_cfg c;
@@ -2286,8 +2308,9 @@ task t64_full_traffic();
   logic [31:0] v;
   int unsigned wide_prbs[2] = '{65, 275};
   c = small_cfg(64, 16);
-  c.w[W_RX_EARLY] = 5000;
-  bring_up(c);
+  c.set_even(6000);
+  c.w[W_RX_EARLY] = 4000;
+  bring_up_64(c);
   s = sym(enable_q, enable_i);
   traffic_stop = 0;
   traffic_gap = 0;
@@ -2311,6 +2334,23 @@ task t64_full_traffic();
   join
   traffic_safe = null;
   wait_cycles(2000);
+  read_counters();
+endtask
+
+// Windows opening 16 cycles after the clear of the slot at the ring pointer
+// ends, at RX_EARLY on the limit of rule 8 with the 768-cycle clear of this
+// build. Every symbol must get its slot and play.
+task t64_clear_time();
+  tb_cfg c;
+  tb_sym s;
+  c = small_cfg(64, 16);
+  c.w[W_RX_EARLY] = 9540;
+  for (int l = 0; l < 16; l++) c.w[W_UL_DEADLINE+l] = 7000;
+  bring_up_64(c);
+  s = sym(enable_q, enable_i);
+  run_symbols(s, 20);
+  wait_played(sym_before(s));
+  expect_counter(C_ABANDONED, 0);
   read_counters();
 endtask
 
@@ -2370,12 +2410,20 @@ task run_test(string name);
     "top_abandon_before_instant": t_abandon_before_instant();
     "top_align_step_2": t_align_abandon(1, 2);
     "top_align_step_3": t_align_abandon(1, 3);
+    "top_align_step_8": t_align_abandon(1, 8);
+    "top_align_step_32": t_align_abandon(1, 32);
+    "top_align_step_64": t_align_abandon(1, 64);
     "top_align_step_100": t_align_abandon(1, 100);
     "top_align_step_256": t_align_abandon(1, 256);
     "top_align_step_257": t_align_abandon(1, 257);
+    "top_align_step_258": t_align_abandon(1, 258);
+    "top_align_step_259": t_align_abandon(1, 259);
     "top_align_step_260": t_align_abandon(1, 260);
     "top_align_stop_2": t_align_abandon(0, 2);
     "top_align_stop_3": t_align_abandon(0, 3);
+    "top_align_stop_8": t_align_abandon(0, 8);
+    "top_align_stop_32": t_align_abandon(0, 32);
+    "top_align_stop_64": t_align_abandon(0, 64);
     "top_align_stop_100": t_align_abandon(0, 100);
     "top_align_stop_256": t_align_abandon(0, 256);
     "top_align_stop_257": t_align_abandon(0, 257);
@@ -2388,6 +2436,7 @@ task run_test(string name);
     "top_uplane_empty_last_beat": t_uplane_empty_last_beat();
     "top64_carrier_limit": t64_carrier_limit();
     "top64_full_traffic": t64_full_traffic();
+    "top64_clear_time": t64_clear_time();
     default: run_ul_test(name);
   endcase
 endtask

@@ -1233,7 +1233,7 @@ task t_ul_short_symbol_change();
   int unsigned streams[$];
   c = ul_cfg(8, 16, 8000);
   c.w[W_PACER_RATE] = 625;
-  for (int l = 0; l < 16; l++) c.w[W_UL_DEADLINE+l] = 10000 - 100 * l;
+  for (int l = 0; l < 16; l++) c.w[W_UL_DEADLINE+l] = 20000 - 100 * l;
   tready_mode = TREADY_HIGH;
   bring_up(c);
   s0 = sym(enable_q, enable_i);
