@@ -10,6 +10,8 @@ transaction-level reference model. The model and the tests are written from
 on its own fixed seed, from random initial state
 (``+verilator+rand+reset+2``), two at a time. Each test prints ``PASS name``
 or ``FAIL name reason``, and the runner ends with ``N passed, M failed``.
+``make test-top-64`` builds the same bench around the layout build
+(``MAX_PRB_P = 64``) and runs the ``top64_*`` tests of ``tests_64.txt``.
 
 Testbench
 ---------
@@ -29,8 +31,9 @@ Testbench
    * - time source
      - Drives ``time_ns_i`` from a fractional accumulator of 3.125 ns per
        cycle, from a start time chosen per test (above 2^62 ns in one test).
-       A step starts a new timeline forward or back with ``time_step_i`` set
-       in its first cycle.
+       A test can run it a whole number of ppm fast or slow against
+       ``clk_i``. A step starts a new timeline forward or back with
+       ``time_step_i`` set in its first cycle, at the same rate.
    * - APB master
      - Reads and writes with one idle cycle between transfers. It keeps its
        own copy of the shadow registers and of the busy state, checks
@@ -87,7 +90,11 @@ stopping the schedule and for a slot that leaves RECEIVING under traffic.
 - A commit must give the first failing rule of the committed set as its
   ``CHECK_CODE``. When the schedule runs as the check ends, which the bench
   takes to be the case whenever ``ENABLE`` is 1 after the commit's own
-  write, rule 14 is checked last against the active set.
+  write, rule 14 is checked last against the active set. The model works
+  the rules in integers, with a cycle of 3.125 x 513 / 512 ns in rules 6,
+  8, 10, 11 and 13, the PRB limit of the build in rule 2 and its clear time
+  ``16 x ceil(12 x MAX_PRB_P / 16)`` in rule 8. A commit whose code would
+  differ with a cycle of 3.125 ns prints both codes.
 
 The uplink model (``mfh_top_tb_ul_model_pkg.sv``) runs in step with the
 downlink model and takes the symbol schedule, block time and active set from
@@ -712,6 +719,144 @@ counterexamples.
        nothing, ``n + 1``, ``n + 2`` and four later symbols send both their
        frames, and nothing is killed, incomplete or refused.
      - concurrent requests, overrun, expiry
+   * - ``top_ul_short_back_to_back``
+     - One UL symbol of 16 layers by 8 PRBs with four 1-PRB sections on
+       every stream (start PRBs 0, 2, 4, 6), MTU 9,000, ``PACER_RATE`` 625,
+       a full bucket and ``m_axis_tready_i`` high, so 64 frames of 80 bytes
+       and two beats. The bucket loses 414/16 bytes a frame at a start every
+       second cycle and never runs short. The frames must leave stream by
+       stream, entries in order, with no idle cycle between them. The test
+       follows the bucket from the starts seen and reports every frame that
+       started later than the back-to-back cycle that the bucket and the
+       start rules allowed.
+       Fails on this RTL: the packets of one class start 7 cycles apart
+       and a class change takes 11, 375 idle cycles in all.
+     - back to back, short sections
+   * - ``top_ul_short_symbol_change``
+     - As above on two symbols, deadlines falling by 100 ns a stream. The
+       combiner sends the newer symbol first, so it drains until the older
+       one completes and goes ahead, and the frames change class and change
+       symbol twice. Each symbol must leave in stream order 15 to 0, with no
+       idle cycle where the bucket allowed a start and some symbol had been
+       complete for 32 cycles.
+       Fails on this RTL: 759 idle cycles over 128 frames, 125 of them
+       gaps where a start was allowed. The order and both symbol changes
+       are right.
+     - back to back, EDF across symbols
+   * - ``top_ul_short_no_loss``
+     - 16 layers by 4 PRBs, MTU 66 (one PRB a packet), ``PACER_RATE`` 625,
+       offsets 0, 550 and 1,100 ns and then 11,000 ns on in steps of
+       4,000 ns, slot 62,000 ns. Symbols 0 to 2 of three slots each carry
+       four 1-PRB sections on all 16 streams, with the combiner starting
+       2 cycles after the symbol start. The pacer alone sets the pace, 64
+       frames in 170.4 cycles against symbols 176 cycles apart. Every frame
+       must leave: ``UL_OVERRUN``, ``UL_LATE`` and ``UL_KILLED`` 0,
+       ``UL_PACKETS`` 576. The back-to-back check above also runs.
+       Fails on this RTL: ``UL_OVERRUN`` 81, ``UL_KILLED`` 3,
+       ``UL_PACKETS`` 492.
+     - back to back, check 10 at its limit
+   * - ``top_align_step_2`` to ``_260``
+     - An enable in cycle ``w``, then a time step with its step cycle in
+       ``w + 2``, 3, 8, 32, 64, 100, 256 and 257 (in the alignment) and
+       258, 259 and 260 (after it). Three probes each: a step 1 ms ahead,
+       2 ms back and 30 us ahead, each to 2 ns before the hold-off of a
+       symbol. The schedule must come back through the step's alignment:
+       the next two symbols play, ``ABANDONED`` counts the symbols of the
+       skip window, ``TIME_STEPS`` the steps, and no RTL assertion fires.
+       On this RTL ``_2`` and ``_3`` stop on the timebase assertion
+       ``EventNotLate`` at ``w + 89``, ``_8``, ``_32`` and ``_64`` on
+       the divider assertion ``DivIdleCount`` right after the step,
+       and ``_258`` on ``AlignedWithinHold``. The others pass.
+     - time step during an alignment
+   * - ``top_align_stop_2`` to ``_257``
+     - An enable in cycle ``w`` and ``ENABLE`` cleared with its access phase
+       in ``w + 2``, 3, 8, 32, 64, 100, 256 and 257, the first two back to
+       back on APB. Three probes each, enabled again at once, after 400
+       cycles and after the clear. The next two symbols must play, nothing
+       counts in ``ABANDONED`` or ``TIME_STEPS``, and no RTL assertion fires.
+       On this RTL ``_8``, ``_32`` and ``_64`` stop on ``DivIdleCount``
+       right after the abandon. The others pass.
+     - stop during an alignment
+   * - ``top_step_then_stop``
+     - 2 layers by 4 PRBs, symbols 4,000 ns apart, running. A time step to
+       500 ns before the window open of a symbol, so that its skip window
+       holds three symbols, and ``ENABLE`` cleared with its access phase in
+       the step cycle ``A``, so the stop abandons in ``A + 2`` inside the
+       step's alignment. ``ABANDONED`` must count the symbols that held a
+       DL slot in ``A - 1`` and the three skipped ones. The specification
+       does not yet give the cycle by which the skipped symbols are counted,
+       so the test reads ``ABANDONED`` 5,000 cycles after the step, when
+       every skipped window has passed. Three probes, each followed by a
+       new enable.
+       Fails on this RTL: ``ABANDONED`` reads 1 where 4 are due, then 0
+       where 3 are due.
+     - time step, stop
+   * - ``top_check_rate_limits``
+     - Sets just inside and just outside rules 6, 8, 10, 11 and 13 with a
+       cycle of 3.125 x 513 / 512 ns, each outside set inside the rule with
+       a cycle of 3.125 ns: ``RX_LATE`` 592 and 591 ns, ``RX_EARLY`` 3,679
+       and 3,680 ns, symbols 4,409 and 4,408 ns apart at ``PACER_RATE`` 20,
+       pairs of 275-PRB symbols 10,383 and 10,382 ns apart, and
+       ``UL_TX_OPEN`` 9,536 and 9,537 ns. Each outside set must be refused
+       with its code and each inside set pass.
+       Fails on this RTL: every outside set passes.
+     - check against the rate of PTP time
+   * - ``top_check_rate_code11``
+     - PTP time 100 ppm fast, 8 layers by 275 PRBs, ``PREFETCH_LEAD``
+       50 ns, symbols in pairs 10,363 ns apart. The set must be refused with
+       code 11. Then 28 symbols of the set with pairs 10,383 ns apart, with
+       full DL traffic, must all play (``ABANDONED`` 0).
+       Fails on this RTL: the set passes, and 3 of the 28 symbols are
+       abandoned by the play-out rule.
+     - check against the rate of PTP time
+   * - ``top_check_rate_inside_1000ppm``, ``_1953ppm``
+     - The pairs 10,383 ns apart, just inside rule 11, with PTP time 1,000
+       and 1,953 ppm fast and full DL traffic. 28 symbols must play, every
+       first beat on its instant, none abandoned.
+       Both pass on this RTL.
+     - check against the rate of PTP time
+   * - ``top_check_rate_drain``
+     - The set just inside rule 10 above with PTP time 1,000 ppm fast, 20
+       UL symbols of four 8-PRB packets at ``PACER_RATE`` 20. Every packet
+       must leave, none late or overrun.
+       Passes on this RTL.
+     - check against the rate of PTP time
+   * - ``top_uplane_empty_last_beat``
+     - DL U-plane packets of 2, 6, 10 and 14 PRBs, whole beats long,
+       followed by a last beat with ``s_axis_tkeep_i`` zero, so their length
+       is ``32 + 48 x count``, on two symbols, one with random idle cycles.
+       They must be accepted and played. A 2-PRB packet with two empty beats
+       (192 bytes) and DL and UL header-only frames with an empty second
+       beat (64 bytes, not one beat of 32 to 60) are malformed.
+       Fails on this RTL: the 8 packets with one empty beat count in
+       ``RX_MALFORMED``.
+     - frame length
+   * - ``top64_carrier_limit``
+     - Layout build (``make test-top-64``, ``MAX_PRB_P = 64``). ``STATUS.READY``
+       low 40 cycles before the 768-cycle initial clear ends and high 40
+       cycles after, ``CARRIER`` and its active copy 16 layers by 64 PRBs
+       after reset, 65, 275 and 0 PRBs refused with code 2 and the active
+       set kept, 8 layers by 64 PRBs passed.
+       Fails on this RTL: ``CARRIER`` resets to 275 PRBs, and 65 and 275
+       PRBs pass.
+     - 64-PRB build
+   * - ``top64_full_traffic``
+     - Layout build. Full DL traffic at 16 layers by 64 PRBs, symbols
+       6,000 ns apart, with sets of 65 and then 275 PRBs committed under it.
+       Both must be refused with code 2, the active set kept, and every RE
+       of every symbol played as written.
+       Fails on this RTL: 65 PRBs pass, and the next symbols play zero
+       from RE 768.
+     - 64-PRB build
+   * - ``top64_clear_time``
+     - Layout build. 16 layers by 64 PRBs, symbols 4,800 ns apart,
+       ``RX_EARLY`` 9,540 ns, on the limit of rule 8 with the 768-cycle
+       clear, so every third window opens 3 cycles after the 16-cycle margin
+       past the clear of its slot. 20 symbols with full traffic must get
+       their slots and play.
+       Fails on this RTL: the set is refused with code 8, and the
+       275-PRB reset carrier stays active.
+     - 64-PRB build, DL clear time
 
 Concurrent requests
 -------------------

@@ -687,7 +687,8 @@ package mfh_top_tb_model_pkg;
     endfunction
 
     function void compare_beat(int c, cyc_rec_t r, bit exp_valid, bit exp_first, bit exp_last,
-                               bit exp_abort, int unsigned exp_symbol, logic [BEAT_W-1:0] exp_data);
+                               bit exp_abort, int unsigned exp_symbol, logic [BEAT_W-1:0] exp_data,
+                               int re = -1);
       bit bad;
       bad = (r.pre_valid !== exp_valid) || (r.pre_first !== exp_first) ||
           (r.pre_last !== exp_last) || (r.pre_abort !== exp_abort) ||
@@ -701,7 +702,7 @@ package mfh_top_tb_model_pkg;
         if (r.pre_data[32*l+:32] !== exp_data[32*l+:32])
           lanes = {lanes, $sformatf(" lane%0d %h/%h", l, r.pre_data[32*l+:32], exp_data[32*l+:32])};
         error(c, $sformatf(
-              "precoder seen v%0b f%0b l%0b a%0b sym %0d, expected v%0b f%0b l%0b a%0b sym %0d%s",
+              "precoder seen v%0b f%0b l%0b a%0b sym %0d, expected v%0b f%0b l%0b a%0b sym %0d%s%s",
               r.pre_valid,
               r.pre_first,
               r.pre_last,
@@ -712,6 +713,7 @@ package mfh_top_tb_model_pkg;
               exp_last,
               exp_abort,
               exp_symbol,
+              re >= 0 ? $sformatf(" RE %0d", re) : "",
               lanes
               ));
       end else if (beat_errors == 9) begin
@@ -729,7 +731,7 @@ package mfh_top_tb_model_pkg;
       end
       k_total = int'(s.cfg.k_res());
       compare_beat(c, r, 1, s.beat == 0, (s.beat == k_total - 1) || abort_now, abort_now, s.label,
-                   beat_data(s, s.beat));
+                   beat_data(s, s.beat), s.beat);
       if (s.beat == 0) stat_first_beats++;
       if (abort_now && s.beat == k_total - 1) hit("abort_on_last_beat");
       stat_beats++;

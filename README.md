@@ -177,7 +177,7 @@ on a clean clone, see known issues).
 | target | what it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the scheduler's full-size and 64-PRB builds and on the time-sync core, and the Verible format check of every RTL file |
-| make test | every unit test and the top-level tests of both blocks and their integration test, each bench built once, one total line |
+| make test | every unit test and the top-level tests of both blocks and their integration test, each bench built once and the scheduler's top-level bench also at `MAX_PRB_P = 64`, one total line |
 | make elab | Yosys read_slang on each top, fails on a latch, loop, undriven or multiply driven net |
 | make mutants | planted one-line faults, each built into its row's unit bench and run there, for units whose own tests pass |
 | make coverage | line and branch coverage of rtl/ from the runs of make test against 90%, and the test plan's cover points (exclusions in dv/coverage/exclusions.tsv) |
@@ -297,6 +297,28 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   to it unregistered, so that path crosses the boundary between the two
   twice and each layout times only its own part of it. `make synth-paths`
   treats the check as part of the registers and does not report it.
+- The UL scheduler starts the packets of one class 7 cycles apart and
+  leaves 11 cycles at a class change, so short sections do not leave back to
+  back. 64 two-beat frames from a full bucket leave 375 idle cycles, and
+  three symbols 550 ns apart with 64 one-PRB packets each overrun, although
+  the set passes check 10 (`top_ul_short_back_to_back`,
+  `top_ul_short_symbol_change`, `top_ul_short_no_loss`).
+- A time step or a cleared `CTRL.ENABLE` 6 to 64 cycles after an enable, a
+  step 2 or 3 cycles after it, or a step in the first cycle after the
+  alignment stops the run on an RTL assertion (`top_align_step_*`,
+  `top_align_stop_*`). `CTRL.ENABLE` cleared in the cycle of a step drops
+  the step's skipped symbols from `ABANDONED` (`top_step_then_stop`).
+- The configuration check counts a cycle as 3.125 ns, without the margin
+  for PTP time up to 1,953 ppm faster than `clk_i` that rules 6, 8, 10, 11
+  and 13 need (`top_check_rate_limits`, `top_check_rate_code11`). The sets of
+  `top_back_to_back`, `top_prefetch_on_last_beat`, `top_abandon_at_refusal`
+  (rule 11) and `top_step_receive`, `top_step_playout` (rule 8) lie between
+  the two limits and must move inside the margin.
+- At `MAX_PRB_P = 64` the check passes carriers of 65 to 275 PRBs, which
+  then play zero from RE 768, `CARRIER` resets to 275 PRBs, and rule 8 does
+  not use the build's 768-cycle clear (`make test-top-64`).
+- A DL U-plane frame of the right length whose last beat has
+  `s_axis_tkeep_i` zero is counted malformed (`top_uplane_empty_last_beat`).
 - The drain rule of the configuration check (code 10) counts one section per
   stream covering its PRBs once, because descriptors arrive at run time and
   the check sees only the registers. Every further section of a stream adds
