@@ -262,8 +262,9 @@ package mfh_top_tb_cfg_pkg;
 
     // First failing rule of the configuration check, zero when it passes.
     // Code 14 needs the active set and applies only while the schedule runs.
-    // With nominal set, cycles count 3.125 ns, as the check had it before the
-    // clock-rate margin, which the bench prints for comparison only.
+    // With nominal set, a cycle counts 3.125 ns, rule 2 takes 275 PRBs and
+    // rule 8 a clear of 3,312 cycles. The bench prints that code beside the
+    // real one where they differ, and checks nothing against it.
     function int check_code(tb_cfg active = null, bit nominal = 0);
       longint unsigned l, p, k, beats, packets, bytes, max_deadline, min_deadline;
       longint num, den, start_ns;
