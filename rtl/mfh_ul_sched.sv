@@ -38,8 +38,10 @@ module mfh_ul_sched
 
   `include "mfh_assert.svh"
 
-  localparam int unsigned PICK_LAT = 5;  // pending bits to candidate, cycles
-  localparam int unsigned HOLD_W = $clog2(PICK_LAT + 2);
+  localparam int unsigned QUEUE_DEPTH = 4;  // sections read ahead of the offer
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned SECT_IDX_W = $clog2(SECTIONS_PER_STREAM);
   localparam int unsigned LAT_NS_W = 12;  // start-to-last-beat time, up to 466 ns
 
   localparam int unsigned TRIPLE_W = PRB_W + 2;
@@ -52,27 +54,28 @@ module mfh_ul_sched
     OFFER_READY = 2'd2
   } offer_state_e;
 
-  // Packet being formed behind it
-  typedef enum logic [2:0] {
-    FORM_IDLE   = 3'd0,
-    FORM_READ   = 3'd1,
-    FORM_SPLIT  = 3'd2,
-    FORM_LIMIT  = 3'd3,
-    FORM_STAGED = 3'd4
-  } form_state_e;
+  // One section read ahead of the offer
+  typedef struct packed {
+    logic [UL_CTX_W-1:0]   ctx;
+    logic [UL_ENTRY_W-1:0] entry;    // {stream, section[1:0]}
+    logic [SECT_W-1:0]     section;
+    logic [PRB_W-1:0]      start;
+    logic [PRB_W-1:0]      rest;     // PRBs of the section not yet started
+    logic [DELTA_W-1:0]    due;      // D(n, s), low bits
+  } section_t;
 
-  // One packet in hand
+  // The packet offered
   typedef struct packed {
     logic [UL_CTX_W-1:0]      ctx;
-    logic [UL_ENTRY_W-1:0]    entry;    // {stream, section[1:0]}
+    logic [UL_ENTRY_W-1:0]    entry;
     logic [SECT_W-1:0]        section;
     logic [PRB_W-1:0]         start;
-    logic [PRB_W-1:0]         rest;     // PRBs of the section not yet started
+    logic [PRB_W-1:0]         rest;
     logic [PRB_W-1:0]         count;
     logic                     last;     // this packet ends the section
     logic [FRAME_BYTES_W-1:0] bytes;
     logic [FRAME_BEATS_W-1:0] beats;
-    logic [DELTA_W-1:0]       due;      // D(n, s), low bits
+    logic [DELTA_W-1:0]       due;
     logic [DELTA_W-1:0]       limit;    // latest start time, low bits
   } hand_t;
 
@@ -126,34 +129,30 @@ module mfh_ul_sched
   );
 
   // CONFIGURATION CHANGES
-  // A new deadline table or MTU flushes the choice in hand. Candidates stay
-  // off until the new order has passed through the pick pipeline.
-  logic [ PRB_W-1:0] max_prbs_q;
-  logic              max_changed;
-  logic              flush;
-  logic [HOLD_W-1:0] hold_q;
-  logic              hold;
+  // A new deadline table or MTU gives back every section taken. The lanes
+  // stay off until the cycle after the sort ends, when their ranked pending
+  // bits follow the finished order.
+  logic [PRB_W-1:0] max_prbs_q;
+  logic             max_changed;
+  logic             hold_q;
+  logic             hold;
 
   assign max_changed = cfg_derived_i.max_pkt_prbs != max_prbs_q;
-  assign flush       = table_changed || max_changed;
-  assign hold        = sort_busy || hold_q != '0;
+  assign hold        = sort_busy || hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       max_prbs_q <= '0;
-      hold_q     <= '0;
+      hold_q     <= 1'b0;
     end else begin
       max_prbs_q <= cfg_derived_i.max_pkt_prbs;
-      if (sort_busy) hold_q <= HOLD_W'(PICK_LAT + 1);
-      else if (hold_q != '0) hold_q <= hold_q - HOLD_W'(1);
+      hold_q     <= sort_busy;
     end
   end
 
-  // SECTIONS ALREADY TAKEN
+  // SECTIONS ALREADY FINISHED
   // The contexts clear a pending bit a cycle after sect_done. The bit is
-  // masked here from the next cycle until it is seen low. A pick made in the
-  // sect_done cycle itself is refused by the retired check, which keeps
-  // pkt_ready_i out of the pick pipeline.
+  // masked here from the next cycle until it is seen low.
   logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] done_now;
   logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] retired_q;
   logic [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] pending_free;
@@ -171,68 +170,199 @@ module mfh_ul_sched
     end
   end
 
-  // EDF PICKS
-  // The first pick sees every pending section and tells whether the offer is
-  // still the best. The second leaves out the offered section and chooses
-  // the packet to form behind it.
-  hand_t                                          offer_q;
-  offer_state_e                                   offer_state_q;
-  hand_t                                          form_q;
-  form_state_e                                    form_state_q;
+  // EDF TAKES
+  // Whole classes are taken in deadline order and their sections read one
+  // by one behind the offer. Sections taken are left out of later takes by
+  // the lanes' cursors, until a flush gives every unstarted one back.
+  logic                                        flush;
+  logic                                        idle;
+  logic                                        take;
+  logic [           UL_CTX_W-1:0]              take_ctx;
+  logic [            LAYER_W-1:0]              take_stream;
+  logic [            DELTA_W-1:0]              take_due;
+  logic [SECTIONS_PER_STREAM-1:0]              take_sections;
+  logic [        UL_CONTEXTS-1:0][DELTA_W-1:0] open_at;
+  logic [        UL_CONTEXTS-1:0]              eligible;
+  logic                                        reorder;
+  logic                                        class_valid_q;
 
-  logic         [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] offer_mask;
-  logic         [UL_CONTEXTS-1:0][UL_ENTRIES-1:0] pending_next;
-
-  always_comb begin
-    offer_mask = '0;
-    offer_mask[offer_q.ctx][offer_q.entry] = offer_state_q != OFFER_EMPTY;
-    pending_next = pending_free & ~offer_mask;
-  end
-
-  logic [UL_CONTEXTS-1:0][DELTA_W-1:0] open_at;
-  logic [UL_CONTEXTS-1:0][DELTA_W-1:0] open_at_next;
-  logic                                now_valid;
-  logic [   UL_CTX_W-1:0]              now_ctx;
-  logic [ UL_ENTRY_W-1:0]              now_entry;
-  logic                                next_valid;
-  logic [   UL_CTX_W-1:0]              next_ctx;
-  logic [ UL_ENTRY_W-1:0]              next_entry;
-
-  mfh_ul_edf u_edf_now (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ctx_i       (ctx_i),
-      .pending_i   (pending_free),
-      .block_time_i(block_time_i),
-      .tx_open_ns_i(cfg_active_i.ul_tx_open_ns),
-      .deadline_i  (deadline),
-      .order_i     (order),
-      .hold_i      (hold),
-      .open_at_o   (open_at),
-      .cand_valid_o(now_valid),
-      .cand_ctx_o  (now_ctx),
-      .cand_entry_o(now_entry)
-  );
-
-  mfh_ul_edf u_edf_next (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ctx_i       (ctx_i),
-      .pending_i   (pending_next),
-      .block_time_i(block_time_i),
-      .tx_open_ns_i(cfg_active_i.ul_tx_open_ns),
-      .deadline_i  (deadline),
-      .order_i     (order),
-      .hold_i      (hold),
-      .open_at_o   (open_at_next),
-      .cand_valid_o(next_valid),
-      .cand_ctx_o  (next_ctx),
-      .cand_entry_o(next_entry)
+  mfh_ul_edf u_edf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctx_i          (ctx_i),
+      .pending_i      (pending_free),
+      .block_time_i   (block_time_i),
+      .tx_open_ns_i   (cfg_active_i.ul_tx_open_ns),
+      .deadline_i     (deadline),
+      .order_i        (order),
+      .hold_i         (hold),
+      .restart_i      (flush),
+      .idle_i         (idle),
+      .take_ready_i   (!class_valid_q),
+      .open_at_o      (open_at),
+      .eligible_o     (eligible),
+      .reorder_o      (reorder),
+      .take_o         (take),
+      .take_ctx_o     (take_ctx),
+      .take_stream_o  (take_stream),
+      .take_due_o     (take_due),
+      .take_sections_o(take_sections)
   );
 
   // Only the UL fields of the set are read here
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_active_i, block_time_i[TIME_W-1:DELTA_W], open_at_next};
+  assign unused_inputs = ^{cfg_active_i, block_time_i[TIME_W-1:DELTA_W]};
+
+  // CLASS TAKEN
+  logic [           UL_CTX_W-1:0] class_ctx_q;
+  logic [            LAYER_W-1:0] class_stream_q;
+  logic [            DELTA_W-1:0] class_due_q;
+  logic [SECTIONS_PER_STREAM-1:0] class_sections_q;
+  logic [         SECT_IDX_W-1:0] class_first;
+  logic [SECTIONS_PER_STREAM-1:0] class_rest;
+
+  always_comb begin
+    class_first = '0;
+    for (int j = SECTIONS_PER_STREAM - 1; j >= 0; j--) begin
+      if (class_sections_q[j]) class_first = SECT_IDX_W'(j);
+    end
+    class_rest = class_sections_q & ~(SECTIONS_PER_STREAM'(1) << class_first);
+  end
+
+  // DESCRIPTOR READ
+  // A read stays up until it is acknowledged, even when a flush has made it
+  // stale, because the contexts may already have made it. The sections
+  // being read, formed and queued never outnumber the queue.
+  logic                  read_valid_q;
+  logic                  read_stale_q;
+  logic [  UL_CTX_W-1:0] read_ctx_q;
+  logic [UL_ENTRY_W-1:0] read_entry_q;
+  logic [   DELTA_W-1:0] read_due_q;
+  logic                  read_live;
+  logic                  read_free;
+  logic                  read_load;
+  logic                  form_valid_q;
+  logic [   COUNT_W-1:0] queue_count_q;
+  logic [   COUNT_W-1:0] occupancy;
+
+  assign read_live = read_valid_q && !read_stale_q;
+  assign read_free = !read_valid_q || desc_rd_ack_i;
+  assign occupancy = COUNT_W'(read_live) + COUNT_W'(form_valid_q) + queue_count_q;
+  assign read_load = class_valid_q && read_free && occupancy < COUNT_W'(QUEUE_DEPTH) && !flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_valid_q    <= 1'b0;
+      class_ctx_q      <= '0;
+      class_stream_q   <= '0;
+      class_sections_q <= '0;
+    end else if (flush) begin
+      class_valid_q <= 1'b0;
+    end else if (take) begin
+      class_valid_q    <= 1'b1;
+      class_ctx_q      <= take_ctx;
+      class_stream_q   <= take_stream;
+      class_sections_q <= take_sections;
+    end else if (read_load) begin
+      class_valid_q    <= class_rest != '0;
+      class_sections_q <= class_rest;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) class_due_q <= take_due;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_stale_q <= 1'b0;
+      read_ctx_q   <= '0;
+      read_entry_q <= '0;
+    end else if (read_load) begin
+      read_valid_q <= 1'b1;
+      read_stale_q <= 1'b0;
+      read_ctx_q   <= class_ctx_q;
+      read_entry_q <= {class_stream_q, class_first};
+    end else if (desc_rd_ack_i) begin
+      read_valid_q <= 1'b0;
+    end else if (flush) begin
+      read_stale_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_load) read_due_q <= class_due_q;
+  end
+
+  // PER-CLASS PROGRESS
+  // PRBs of the head section already started, so a section given back by a
+  // flush resumes where it stopped. Only the lowest section of a class left
+  // can have started.
+  logic [        UL_CONTEXTS-1:0][LAYERS-1:0][PRB_W-1:0] progress_q;
+  logic [            LAYER_W-1:0]                        read_stream;
+  logic [         UL_ENTRIES-1:0]                        read_entries;
+  logic [SECTIONS_PER_STREAM-1:0]                        read_class;
+  logic [SECTIONS_PER_STREAM-1:0]                        read_below;
+  logic [              PRB_W-1:0]                        read_progress;
+
+  assign read_stream = read_entry_q[UL_ENTRY_W-1-:LAYER_W];
+  assign read_entries = pending_free[read_ctx_q];
+  assign read_class = read_entries[read_stream*SECTIONS_PER_STREAM+:SECTIONS_PER_STREAM];
+  assign read_below = read_class &
+      ((SECTIONS_PER_STREAM'(1) << read_entry_q[SECT_IDX_W-1:0]) - SECTIONS_PER_STREAM'(1));
+  assign read_progress = read_below == '0 ? progress_q[read_ctx_q][read_stream] : '0;
+
+  // FORM AND QUEUE
+  section_t                   form_q;
+  section_t [QUEUE_DEPTH-1:0] queue_q;
+  logic     [    QUEUE_W-1:0] queue_head_q;
+  logic     [    QUEUE_W-1:0] queue_tail_q;
+  logic                       form_load;
+  logic                       push;
+  logic                       handover;
+
+  assign form_load = desc_rd_ack_i && read_live && !flush;
+  assign push      = form_valid_q && !flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      form_valid_q <= 1'b0;
+    end else begin
+      form_valid_q <= form_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (form_load) begin
+      form_q.ctx     <= read_ctx_q;
+      form_q.entry   <= read_entry_q;
+      form_q.section <= desc_rd_data_i.section;
+      form_q.start   <= desc_rd_data_i.start_prb + read_progress;
+      form_q.rest    <= desc_rd_data_i.prb_count - read_progress;
+      form_q.due     <= read_due_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else if (flush) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (push) queue_tail_q <= queue_tail_q + QUEUE_W'(1);
+      if (handover) queue_head_q <= queue_head_q + QUEUE_W'(1);
+      queue_count_q <= queue_count_q + COUNT_W'(push) - COUNT_W'(handover);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) queue_q[queue_tail_q] <= form_q;
+  end
 
   // PACING
   // The pacer's level is the bucket of a cycle that follows no start. A
@@ -240,9 +370,11 @@ module mfh_ul_sched
   // whenever a start is possible.
   localparam int unsigned CHARGE_W = PACER_W + 2;
 
-  logic [CHARGE_W:0] pace_gained;
-  logic [CHARGE_W:0] pace_charge;
-  logic              pace_ok;
+  hand_t                     offer_q;
+  offer_state_e              offer_state_q;
+  logic         [CHARGE_W:0] pace_gained;
+  logic         [CHARGE_W:0] pace_charge;
+  logic                      pace_ok;
 
   assign pace_gained = (CHARGE_W + 1)'(pace_level_i) + (CHARGE_W + 1)'(cfg_active_i.pacer_rate);
   assign pace_charge = (CHARGE_W + 1)'({
@@ -252,12 +384,7 @@ module mfh_ul_sched
 
   // OFFER CONDITIONS
   logic [LAYER_W-1:0] offer_stream;
-  logic [LAYER_W-1:0] form_stream;
   logic               offer_alive;
-  logic               form_alive;
-  logic               now_ok;
-  logic               next_ok;
-  logic               preempt;
   logic               open_now;
   logic               late_now;
   logic               offer_go;
@@ -265,20 +392,11 @@ module mfh_ul_sched
   logic               drop;
   logic               start_q;  // a packet started in the cycle before
   logic               done;
-  logic               handover;
-  logic               form_take;
-  logic               form_stale;
   logic [DELTA_W-1:0] open_since;
   logic [DELTA_W-1:0] slack;
 
   assign offer_stream = offer_q.entry[UL_ENTRY_W-1-:LAYER_W];
-  assign form_stream = form_q.entry[UL_ENTRY_W-1-:LAYER_W];
   assign offer_alive = ctx_ok[offer_q.ctx] && !flush;
-  assign form_alive = ctx_ok[form_q.ctx] && !flush;
-  assign now_ok = now_valid && ctx_ok[now_ctx] && !retired_q[now_ctx][now_entry] && !hold;
-  assign next_ok = next_valid && ctx_ok[next_ctx] && !retired_q[next_ctx][next_entry] && !hold;
-  assign preempt      = offer_state_q == OFFER_READY && now_ok &&
-                        {now_ctx, now_entry} != {offer_q.ctx, offer_q.entry};
   assign open_since = time_low - open_at[offer_q.ctx];
   assign open_now = !open_since[DELTA_W-1];
   assign slack = offer_q.limit - time_low;
@@ -287,7 +405,7 @@ module mfh_ul_sched
   // The egress and the pacer learn of a start in the next cycle, so no
   // start follows another directly
   assign offer_go = offer_state_q == OFFER_READY && offer_alive && open_now && !late_now &&
-                    !preempt && pace_ok && !start_q;
+                    pace_ok && !start_q;
   assign start = offer_go && pkt_ready_i;
   assign drop = offer_state_q == OFFER_READY && offer_alive && late_now;
   assign done = drop || (start && offer_q.last);
@@ -297,27 +415,29 @@ module mfh_ul_sched
     done_now[offer_q.ctx][offer_q.entry] = done;
   end
 
-  // A formed packet moves up when the offer is empty or leaves this cycle
-  assign handover = form_state_q == FORM_STAGED && form_alive && !form_stale &&
-                    (offer_state_q == OFFER_EMPTY || drop || (start && offer_q.last));
+  // The queue head moves up when the offer is empty or its section ends
+  assign handover = queue_count_q != '0 && !flush && (offer_state_q == OFFER_EMPTY || done);
 
-  // The next packet is formed while the offered section is still being sent
-  assign form_take = form_state_q == FORM_IDLE && next_ok &&
-                     (offer_state_q == OFFER_EMPTY ||
-                      {next_ctx, next_entry} != {offer_q.ctx, offer_q.entry});
-  assign form_stale = (next_ok && {next_ctx, next_entry} != {form_q.ctx, form_q.entry}) || preempt;
+  // FLUSH
+  // Every section taken and not started is given back when the order it was
+  // taken in may be wrong: a new table or MTU, a symbol that turned eligible
+  // with a class ahead of one taken, or one that lost eligibility with
+  // sections taken.
+  logic [UL_CONTEXTS-1:0] taken;
 
-  // PER-CLASS PROGRESS
-  // PRBs of the head section already started, so a preempted section
-  // resumes where it stopped. A section formed behind the last packet of
-  // its own class starts from zero.
-  logic [UL_CONTEXTS-1:0][LAYERS-1:0][PRB_W-1:0] progress_q;
-  logic [PRB_W-1:0] offer_progress;
-  logic [PRB_W-1:0] form_progress;
+  always_comb begin
+    taken = '0;
+    if (class_valid_q) taken[class_ctx_q] = 1'b1;
+    if (read_live) taken[read_ctx_q] = 1'b1;
+    if (form_valid_q) taken[form_q.ctx] = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (COUNT_W'(QUEUE_W'(i) - queue_head_q) < queue_count_q) taken[queue_q[i].ctx] = 1'b1;
+    end
+    if (offer_state_q != OFFER_EMPTY) taken[offer_q.ctx] = 1'b1;
+  end
 
-  assign offer_progress = progress_q[offer_q.ctx][offer_stream];
-  assign form_progress = (offer_state_q != OFFER_EMPTY && offer_q.ctx == form_q.ctx &&
-                          offer_stream == form_stream) ? '0 : progress_q[form_q.ctx][form_stream];
+  assign flush = table_changed || max_changed || reorder || |(taken & ~eligible);
+  assign idle  = taken == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,67 +447,35 @@ module mfh_ul_sched
         if (!ctx_ok[c]) progress_q[c] <= '0;
       end
       if (start && !offer_q.last) begin
-        progress_q[offer_q.ctx][offer_stream] <= offer_progress + offer_q.count;
-      end else if (drop || (start && offer_q.last)) begin
+        progress_q[offer_q.ctx][offer_stream] <= progress_q[offer_q.ctx][offer_stream] +
+            offer_q.count;
+      end else if (done) begin
         progress_q[offer_q.ctx][offer_stream] <= '0;
       end
     end
   end
 
-  // FORMING
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      form_state_q <= FORM_IDLE;
-    end else begin
-      unique case (form_state_q)
-        FORM_IDLE:   if (form_take) form_state_q <= FORM_READ;
-        FORM_READ:   if (desc_rd_ack_i) form_state_q <= form_alive ? FORM_SPLIT : FORM_IDLE;
-        FORM_SPLIT:  form_state_q <= form_alive ? FORM_LIMIT : FORM_IDLE;
-        FORM_LIMIT:  form_state_q <= form_alive ? FORM_STAGED : FORM_IDLE;
-        FORM_STAGED: if (handover || !form_alive || form_stale) form_state_q <= FORM_IDLE;
-        default:     form_state_q <= FORM_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      form_q <= '0;
-    end else begin
-      if (form_take) begin
-        form_q.ctx   <= next_ctx;
-        form_q.entry <= next_entry;
-      end
-      unique case (form_state_q)
-        FORM_READ:
-        if (desc_rd_ack_i) begin
-          form_q.section <= desc_rd_data_i.section;
-          form_q.start   <= desc_rd_data_i.start_prb + form_progress;
-          form_q.rest    <= desc_rd_data_i.prb_count - form_progress;
-          form_q.due     <= ctx_i[form_q.ctx].start_ns[DELTA_W-1:0] + deadline[form_stream];
-        end
-        FORM_SPLIT: begin
-          form_q.count <= split(form_q, max_prbs_q).count;
-          form_q.last  <= split(form_q, max_prbs_q).last;
-          form_q.bytes <= split(form_q, max_prbs_q).bytes;
-          form_q.beats <= split(form_q, max_prbs_q).beats;
-        end
-        FORM_LIMIT: form_q.limit <= limit(form_q).limit;
-        default: ;
-      endcase
-    end
-  end
-
   // OFFER
-  // The packet after a start is sized in the start cycle, so a continued
-  // section is offered again two cycles later
+  // The packet after a start, and the queue head, are sized in the cycle
+  // they move up and get their latest start in the next, so a packet is
+  // offered again two cycles after a start
+  hand_t arriving;
   hand_t follow;
 
   always_comb begin
-    follow       = offer_q;
-    follow.start = offer_q.start + offer_q.count;
-    follow.rest  = offer_q.rest - offer_q.count;
-    follow       = split(follow, max_prbs_q);
+    arriving         = '0;
+    arriving.ctx     = queue_q[queue_head_q].ctx;
+    arriving.entry   = queue_q[queue_head_q].entry;
+    arriving.section = queue_q[queue_head_q].section;
+    arriving.start   = queue_q[queue_head_q].start;
+    arriving.rest    = queue_q[queue_head_q].rest;
+    arriving.due     = queue_q[queue_head_q].due;
+    arriving         = split(arriving, max_prbs_q);
+
+    follow           = offer_q;
+    follow.start     = offer_q.start + offer_q.count;
+    follow.rest      = offer_q.rest - offer_q.count;
+    follow           = split(follow, max_prbs_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -395,14 +483,12 @@ module mfh_ul_sched
       offer_state_q <= OFFER_EMPTY;
     end else begin
       unique case (offer_state_q)
-        OFFER_EMPTY: if (handover) offer_state_q <= OFFER_READY;
+        OFFER_EMPTY: if (handover) offer_state_q <= OFFER_LIMIT;
         OFFER_LIMIT: offer_state_q <= offer_alive ? OFFER_READY : OFFER_EMPTY;
         OFFER_READY: begin
           if (!offer_alive) offer_state_q <= OFFER_EMPTY;
-          else if (drop || (start && offer_q.last)) begin
-            offer_state_q <= handover ? OFFER_READY : OFFER_EMPTY;
-          end else if (start) offer_state_q <= OFFER_LIMIT;
-          else if (preempt) offer_state_q <= OFFER_EMPTY;
+          else if (done) offer_state_q <= handover ? OFFER_LIMIT : OFFER_EMPTY;
+          else if (start) offer_state_q <= OFFER_LIMIT;
         end
         default: offer_state_q <= OFFER_EMPTY;
       endcase
@@ -413,7 +499,7 @@ module mfh_ul_sched
     if (!rst_ni) begin
       offer_q <= '0;
     end else if (handover) begin
-      offer_q <= form_q;
+      offer_q <= arriving;
     end else begin
       unique case (offer_state_q)
         OFFER_LIMIT: offer_q.limit <= limit(offer_q).limit;
@@ -462,9 +548,9 @@ module mfh_ul_sched
     end
   end
 
-  assign desc_rd_valid_o   = form_state_q == FORM_READ;
-  assign desc_rd_ctx_o     = form_q.ctx;
-  assign desc_rd_entry_o   = form_q.entry;
+  assign desc_rd_valid_o   = read_valid_q;
+  assign desc_rd_ctx_o     = read_ctx_q;
+  assign desc_rd_entry_o   = read_entry_q;
   assign sect_done_o       = done_q;
   assign sect_done_ctx_o   = done_ctx_q;
   assign sect_done_entry_o = done_entry_q;
@@ -477,9 +563,7 @@ module mfh_ul_sched
   // The egress takes over a context's busy bit in the cycle after a start
   // is reported
   always_comb begin
-    busy_o = '0;
-    busy_o[offer_q.ctx] = offer_state_q != OFFER_EMPTY;
-    if (form_state_q != FORM_IDLE) busy_o[form_q.ctx] = 1'b1;
+    busy_o = taken;
     if (start_q) busy_o[pkt_q.ctx] = 1'b1;
   end
 
@@ -497,13 +581,18 @@ module mfh_ul_sched
   `MFH_ASSERT(PacketFieldsKnown, !pkt_valid_o || !$isunknown(pkt_o), clk_i, rst_ni)
   `MFH_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ack_i |=> desc_rd_valid_o && $stable
                             (desc_rd_ctx_o) && $stable(desc_rd_entry_o), clk_i, rst_ni)
-  `MFH_ASSERT(FormHasRest, form_state_q != FORM_SPLIT || form_q.rest != '0, clk_i, rst_ni)
+  `MFH_ASSERT(AckOnlyForRead, !desc_rd_ack_i || read_valid_q, clk_i, rst_ni)
+  `MFH_ASSERT(TakeOnlyWhenFree, !take || !class_valid_q, clk_i, rst_ni)
+  `MFH_ASSERT(ClassHasSections, !class_valid_q || class_sections_q != '0, clk_i, rst_ni)
+  `MFH_ASSERT(OccupancyBound, occupancy <= COUNT_W'(QUEUE_DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT(QueueRoom, !push || handover || queue_count_q < COUNT_W'(QUEUE_DEPTH), clk_i, rst_ni)
+  `MFH_ASSERT(HandoverFromQueue, !handover || queue_count_q != '0, clk_i, rst_ni)
+  `MFH_ASSERT(FormHasRest, !form_valid_q || form_q.rest != '0, clk_i, rst_ni)
+  `MFH_ASSERT(FormIsPending, !form_valid_q || flush || pending_i[form_q.ctx][form_q.entry], clk_i,
+              rst_ni)
   `MFH_ASSERT(FollowHasRest, !start || offer_q.last || follow.rest != '0, clk_i, rst_ni)
   `MFH_ASSERT(DoneIsPending, !done || pending_i[offer_q.ctx][offer_q.entry], clk_i, rst_ni)
-  `MFH_ASSERT(
-      FormDiffersFromOffer,
-      form_state_q == FORM_IDLE || offer_state_q == OFFER_EMPTY || {form_q.ctx, form_q.entry} != {offer_q.ctx, offer_q.entry},
-      clk_i, rst_ni)
+  `MFH_ASSERT(NoTakeWhileFlush, !(take && flush), clk_i, rst_ni)
   `MFH_ASSERT_ONEHOT0(StartOrDrop, {start, drop}, clk_i, rst_ni)
 
   // The contexts add no section to a symbol once it may be sent
@@ -515,6 +604,48 @@ module mfh_ul_sched
   end
 
 `ifndef SYNTHESIS
+  // SECTIONS IN FLIGHT
+  // A section is taken once until it ends or a flush gives it back, and the
+  // one offered is the lowest left of its class
+  logic [        UL_CONTEXTS-1:0][UL_ENTRIES-1:0] held;
+  logic                                           held_twice;
+  logic [         UL_ENTRIES-1:0]                 offer_entries;
+  logic [SECTIONS_PER_STREAM-1:0]                 offer_class;
+  logic [SECTIONS_PER_STREAM-1:0]                 offer_below;
+
+  always_comb begin
+    held       = '0;
+    held_twice = 1'b0;
+    for (int j = 0; j < SECTIONS_PER_STREAM; j++) begin
+      if (class_valid_q && class_sections_q[j])
+        held[class_ctx_q][{class_stream_q, SECT_IDX_W'(j)}] = 1'b1;
+    end
+    if (read_live) begin
+      held_twice |= held[read_ctx_q][read_entry_q];
+      held[read_ctx_q][read_entry_q] = 1'b1;
+    end
+    if (form_valid_q) begin
+      held_twice |= held[form_q.ctx][form_q.entry];
+      held[form_q.ctx][form_q.entry] = 1'b1;
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (COUNT_W'(QUEUE_W'(i) - queue_head_q) < queue_count_q) begin
+        held_twice |= held[queue_q[i].ctx][queue_q[i].entry];
+        held[queue_q[i].ctx][queue_q[i].entry] = 1'b1;
+      end
+    end
+    if (offer_state_q != OFFER_EMPTY) begin
+      held_twice |= held[offer_q.ctx][offer_q.entry];
+    end
+    offer_entries = pending_free[offer_q.ctx];
+    offer_class = offer_entries[offer_stream*SECTIONS_PER_STREAM+:SECTIONS_PER_STREAM];
+    offer_below   = offer_class & ((SECTIONS_PER_STREAM'(1) << offer_q.entry[SECT_IDX_W-1:0]) -
+                                   SECTIONS_PER_STREAM'(1));
+  end
+
+  `MFH_ASSERT(TakenOnce, !held_twice, clk_i, rst_ni)
+  `MFH_ASSERT(OfferInEntryOrder, offer_state_q != OFFER_READY || offer_below == '0, clk_i, rst_ni)
+
   // PRB ORDER INSIDE A SECTION
   // Tracks the next PRB of the section each class last started
   logic [UL_CONTEXTS-1:0][LAYERS-1:0][PRB_W-1:0] next_prb_q;

@@ -171,6 +171,8 @@ module tb_ul_sched;
   int start_log_stream[$];
   int start_log_count[$];
   longint start_log_due[$];
+  int start_log_cyc[$];
+  int event_log_cyc[$];  // starts and drops
   bit count_gaps;
 
   task automatic error(input string msg);
@@ -346,6 +348,8 @@ module tb_ul_sched;
     start_log_stream.push_back(s);
     start_log_count.push_back(count);
     start_log_due.push_back(due_of(c, s));
+    start_log_cyc.push_back(cyc - 1);
+    event_log_cyc.push_back(cyc - 1);
   endtask
 
   // CHECKS OF ONE DROP
@@ -366,6 +370,7 @@ module tb_ul_sched;
     entries[c][e].done    = 1'b1;
     entries[c][e].dropped = 1'b1;
     late_count++;
+    event_log_cyc.push_back(cyc - 1);
   endtask
 
   // CYCLE MODEL
@@ -499,6 +504,8 @@ module tb_ul_sched;
     start_log_stream.delete();
     start_log_count.delete();
     start_log_due.delete();
+    start_log_cyc.delete();
+    event_log_cyc.delete();
   endtask
 
   task automatic set_mtu(input int mtu);

@@ -19,6 +19,24 @@ function automatic string class_counts(input int c, input int s);
   return text;
 endfunction
 
+// Largest distance between consecutive entries of a cycle log, 0 when it
+// holds fewer than two
+function automatic int largest_spacing(input int log[$]);
+  int largest = 0;
+  for (int i = 1; i < log.size(); i++) begin
+    if (log[i] - log[i-1] > largest) largest = log[i] - log[i-1];
+  end
+  return largest;
+endfunction
+
+// One section of count PRBs per entry of streams first to last, four
+// sections a stream at PRBs 0, 8, 16 and 24
+task automatic add_short_sections(input int c, input int first, input int last, input int count);
+  for (int s = first; s <= last; s++) begin
+    for (int j = 0; j < SECTIONS_PER_STREAM; j++) add_section(c, s, j, 8 * j, count);
+  end
+endtask
+
 task automatic set_rate(input int rate);
   @(posedge clk);
   cfg.pacer_rate <= 16'(rate);
@@ -513,6 +531,188 @@ task automatic test_random(input int index);
   finish_test($sformatf("random_%0d", index), ok, "sections left unsent");
 endtask
 
+// SECTIONS BACK TO BACK
+// Two-beat packets of one-PRB sections must start every second cycle, the
+// fastest the egress takes them, across sections, classes and symbols.
+task automatic test_sections_one_symbol();
+  bit ok;
+  int spacing;
+  do_reset(4);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 20000 + ((s * 7) % LAYERS) * 100);
+  // Bucket full, with room for 64 two-beat packets at PACER_RATE 625
+  repeat (300) @(posedge clk);
+  open_context(0, 1000, time_now() + 100, 0);
+  add_short_sections(0, 0, LAYERS - 1, 1);
+  fill_context(0);
+  wait_done(60000, ok);
+  spacing = largest_spacing(start_log_cyc);
+  finish_test("sections_back_to_back_one_symbol",
+              ok && start_count == 64 && late_count == 0 && spacing == 2, $sformatf(
+              "done %0b, starts %0d, late %0d, largest start spacing %0d cycles",
+              ok,
+              start_count,
+              late_count,
+              spacing
+              ));
+endtask
+
+// The classes of two symbols 50 ns apart alternate in deadline order
+task automatic test_sections_two_symbols();
+  bit ok;
+  int spacing;
+  bit alternate = 1'b1;
+  longint first;
+  do_reset(4);
+  set_rate(16000);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 20000 + 100 * s);
+  first = time_now() + 100;
+  open_context(0, 2000, first, 0);
+  open_context(2, 2001, first + 50, 1);
+  for (int s = 0; s < LAYERS; s++) begin
+    for (int j = 0; j < 2; j++) begin
+      add_section(0, s, j, 8 * j, 1);
+      add_section(2, s, j, 8 * j, 1);
+    end
+  end
+  fill_context(2);
+  fill_context(0);
+  wait_done(60000, ok);
+  spacing = largest_spacing(start_log_cyc);
+  for (int i = 0; i < start_log_ctx.size(); i++) begin
+    if (start_log_ctx[i] != ((i / 2) % 2 == 0 ? 0 : 2)) alternate = 1'b0;
+  end
+  finish_test("sections_back_to_back_two_symbols",
+              ok && start_count == 64 && late_count == 0 && alternate && spacing == 2, $sformatf(
+              "done %0b, starts %0d, late %0d, symbols alternate %0b, largest spacing %0d",
+              ok,
+              start_count,
+              late_count,
+              alternate,
+              spacing
+              ));
+endtask
+
+// The next symbol turns eligible while the first still sends, with later
+// deadlines, so it follows without a break
+task automatic test_sections_symbol_change();
+  bit ok;
+  int spacing;
+  longint first;
+  do_reset(4);
+  set_rate(16000);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 30000);
+  first = time_now() + 100;
+  open_context(1, 65535, first, 0);
+  open_context(3, 0, first + 550, 1);
+  add_short_sections(1, 0, LAYERS - 1, 1);
+  add_short_sections(3, 0, LAYERS - 1, 1);
+  fill_context(1);
+  wait_starts(20);
+  fill_context(3);
+  wait_done(60000, ok);
+  spacing = largest_spacing(start_log_cyc);
+  finish_test("sections_back_to_back_symbol_change",
+              ok && start_count == 128 && late_count == 0 && spacing == 2, $sformatf(
+              "done %0b, starts %0d, late %0d, largest start spacing %0d cycles",
+              ok,
+              start_count,
+              late_count,
+              spacing
+              ));
+endtask
+
+// One PRB per packet, sections of one to three PRBs
+task automatic test_sections_mtu_split();
+  bit ok;
+  int spacing;
+  do_reset(4);
+  set_mtu(66);
+  set_rate(16000);
+  open_context(0, 3000, time_now() + 100, 0);
+  for (int s = 0; s < LAYERS; s++) begin
+    for (int j = 0; j < SECTIONS_PER_STREAM; j++) add_section(0, s, j, 8 * j, 1 + (s + j) % 3);
+  end
+  fill_context(0);
+  wait_done(60000, ok);
+  spacing = largest_spacing(start_log_cyc);
+  finish_test("sections_back_to_back_mtu_split",
+              ok && start_count == 127 && late_count == 0 && spacing == 2, $sformatf(
+              "done %0b, starts %0d, late %0d, largest start spacing %0d cycles",
+              ok,
+              start_count,
+              late_count,
+              spacing
+              ));
+endtask
+
+// Streams 0 to 3 are late from the start. The deadlines of the others rise
+// by 20 ns a class while a class of four sections takes 25 ns, so the later
+// classes turn late part way. A drop takes the place of a start, so some
+// section must leave or be dropped every second cycle.
+task automatic test_sections_with_drops();
+  bit ok;
+  int spacing;
+  do_reset(4);
+  set_rate(16000);
+  for (int s = 0; s < 4; s++) set_deadline(s, 1000 * s);
+  for (int s = 4; s < LAYERS; s++) set_deadline(s, 3700 + 20 * (s - 4));
+  open_context(0, 4000, time_now(), 0);
+  add_short_sections(0, 0, LAYERS - 1, 1);
+  // S(n) 3,500 ns before the symbol turns complete
+  ctx[0].start_ns <= TIME_W'(time_now() - 3500);
+  fill_context(0);
+  wait_done(60000, ok);
+  spacing = largest_spacing(event_log_cyc);
+  $display("  sections_with_drops: %0d starts, %0d late", start_count, late_count);
+  finish_test("sections_back_to_back_with_drops",
+              ok && start_count + late_count == 64 && late_count >= 16 && start_count > 0 &&
+              spacing == 2, $sformatf(
+              "done %0b, starts %0d, late %0d, largest spacing of starts and drops %0d cycles",
+              ok,
+              start_count,
+              late_count,
+              spacing
+              ));
+endtask
+
+// Three symbols 550 ns apart, each of 16 streams by four one-PRB sections
+// at one PRB per packet, PACER_RATE 625. A symbol takes 532 ns at the pacer
+// rate, so every cycle in which the pacer allows a start must have one.
+task automatic test_sections_paced_symbols();
+  bit ok;
+  bit first_drained = 1'b1;
+  longint first;
+  do_reset(4);
+  set_mtu(66);
+  paced_charge = charge_of(frame_bytes(1), 24);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 20000);
+  first = time_now() + 200;
+  for (int n = 0; n < 3; n++) begin
+    open_context(n, 5000 + n, first + 550 * n, n % 2);
+    add_short_sections(n, 0, LAYERS - 1, 1);
+  end
+  for (int n = 0; n < 3; n++) begin
+    while (longint'(block_time) < first + 550 * n + 160) @(posedge clk);
+    // The third symbol takes the slot of the first
+    if (n == 2) begin
+      for (int e = 0; e < UL_ENTRIES; e++) if (!entries[0][e].done) first_drained = 1'b0;
+      free_context(0);
+    end
+    fill_context(n);
+  end
+  wait_done(60000, ok);
+  finish_test("sections_paced_symbols",
+              ok && first_drained && paced_gaps == 0 && start_count == 192 && late_count == 0,
+              $sformatf(
+              "done %0b, first drained %0b, %0d cycles the pacer allowed without a start, starts %0d, late %0d",
+              ok,
+              first_drained,
+              paced_gaps,
+              start_count,
+              late_count
+              ));
+endtask
+
 task automatic run_tests();
   test_edf_distinct();
   test_edf_equal();
@@ -538,4 +738,10 @@ task automatic run_tests();
   test_table_change_short_packets();
   test_table_change_port_busy();
   test_pacer_exact_charge();
+  test_sections_one_symbol();
+  test_sections_two_symbols();
+  test_sections_symbol_change();
+  test_sections_mtu_split();
+  test_sections_with_drops();
+  test_sections_paced_symbols();
 endtask
