@@ -610,7 +610,10 @@ module tb_ul_sched;
     // +seed=N runs the random tests on another seed without a rebuild
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    rst_n  = 1'b0;
+    // Reset falls before the first clock edge, so that the flops take it from
+    // their random start values
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     cyc    = 0;
     errors = 0;
     reads_left  <= 0;
