@@ -764,7 +764,16 @@ A packet starts in cycle ``t`` (block time ``T``) only when all of these hold.
 ``UL_START_LAT`` is 8 cycles. With ``m_axis_tready_i`` high since the start,
 the packet's first beat is offered in cycle ``t + 8`` and one beat follows
 every cycle. Back-to-back packets leave with no idle cycle between them when
-the pacer allows.
+the pacer allows, across sections, classes and symbols as well.
+
+The scheduler reads each section's descriptor ahead of its packets, at most
+one read in every second cycle and none in a cycle in which the UL contexts
+store a UL C-plane descriptor. Where single-packet sections of one or two
+PRBs start every second cycle, each such store can therefore delay a start
+by one cycle. Starts also pause while the scheduler chooses afresh after a
+change that can reorder the sections it has read ahead: a symbol that turns
+eligible with a class ahead of them, a symbol that stops being eligible, or a
+new deadline table or MTU.
 
 The scheduler sees a change of eligibility, of a context or of the deadline
 table within ``UL_CHOICE_LAT = 16`` cycles. The order of two packets whose
@@ -1371,6 +1380,7 @@ pacer one cycle later.
        start and the others in order. It sees a kill in the cycle after the
        contexts free the slot and issues no read after that cycle. A read
        made in it reaches a released slot and comes back as zero with the
-       discard flag. The scheduler holds ``busy[c]`` from the packet's offer
-       to the cycle its start is reported, and the egress from there until
-       its last read has passed the bank stage
+       discard flag. The scheduler holds ``busy[c]`` while it holds a section
+       of the context taken for sending and in the cycle a start from the
+       context is reported, and the egress from there until its last read
+       has passed the bank stage

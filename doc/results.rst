@@ -89,6 +89,12 @@ carrier. In the table at the layout size the configuration check has a row of
 its own, because it is laid out as a unit of its own, and the registers' row
 leaves it out.
 
+The scheduler's rows in the two tables below were measured on an earlier
+scheduler that formed one packet ahead. The present one, which reads
+sections ahead of the offer, has 27,793 cells, 3,403.9 um2 and 2,449 flops at
+64 PRBs (``make pnr-synth-u_ul_sched``), with ``progress_q`` (576 bits) its
+largest array. ``make synth`` and ``make synth-units`` were not run on it.
+
 .. list-table:: Units at full size (make synth, ``MAX_PRB_P = 275``)
    :header-rows: 1
 
@@ -649,8 +655,8 @@ with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
      - ``make synth-units``
    * - ``u_ul_sched``
      - ``mfh_ul_sched``
-     - 35,522
-     - ``make synth-units``
+     - 27,793
+     - ``make pnr-synth-u_ul_sched``
    * - ``u_pacer``
      - ``mfh_pacer``
      - 895
@@ -1782,8 +1788,11 @@ logic and 7 in datapath. The bench of m48 does not build, because Verilator
 5.052 stops with an internal fault on its streaming operator, so m48 left the
 table and a sixth draw (seed 6113) added one control row of the scheduler in
 its place. It was drawn beside the fifth and took the next free id, m71.
-Rows m11, m15, m16, m22, m23, m24, m35, m37, m42 and m58 have left the table
-because their lines are gone from the RTL. New ids go on from the highest one
+When the scheduler came to take sections ahead of the offer, the lines of
+m38, m40 and m55 went, and a seventh draw (seed 3907) added m72 to m74 over
+``mfh_ul_sched`` and ``mfh_ul_edf``, two in control logic.
+Rows m11, m15, m16, m22, m23, m24, m35, m37, m38, m40, m42, m55 and m58 have
+left the table because their lines are gone from the RTL. New ids go on from the highest one
 in the table. ``dv/mutants/draw.py`` drew the lines once, with one seeded
 ``shuf`` over every candidate line of the units (or of the modules named with
 ``--modules``), and
@@ -1872,11 +1881,6 @@ its mutants reported as not run. ``make mutants`` runs the units listed in
      - 3 killed, 1 equivalent
      - m32, m36 and m39 by failing tests, m33 proved equivalent by
        ``dv/mutants/equivalent/m33.eqy``
-   * - UL scheduler
-     - m34, m38, m40
-     - ``test-ul-sched``
-     - 3 killed
-     - failing tests, m38 by ``same_symbol_tie``
    * - egress
      - m31, m41
      - ``test-egress``
@@ -1961,26 +1965,26 @@ contexts were changed to free every context that falls due in its cycle
        deadline max tree take its left input on a tie, which is the same
        value, and is proved equivalent by ``dv/mutants/equivalent/m52.eqy``
        with the intake and the RAM wrapper as black boxes
-   * - UL scheduler
-     - m55, m71
-     - ``test-ul-sched``
-     - 1 killed, 1 waived
-     - m71 starts a paced packet only when the bucket exceeds its charge. It
-       survived the first run and is killed by the new test
-       ``pacer_exact_charge``, in which the bucket meets the charge exactly
-       whenever a paced start falls due. m55 is waived, see below
 
-Mutant m55 drops ``hold_q`` from the hold on the scheduler's EDF picks, which
-then ends with the deadline sort instead of ``PICK_LAT + 1`` cycles later. A
-pick made from the partly sorted order leaves the pipelines at most three
-cycles after the sort ends, while a packet formed from it reaches the staged
-state no earlier than five cycles after it was taken, where ``form_stale``
-drops it against the settled pick, and an offer is checked the same way by
-``preempt``. No start changes. The tests ``deadline_table_change_mtu_66`` and
-``deadline_table_change_port_busy`` resume starts right after the sort and
-see none out of order, and eqy cannot prove it, because the candidate
-registers of both EDF pipelines differ in those cycles. It is the second
-waiver, with its reason in ``dv/mutants/waivers.tsv``.
+The scheduler's rows, m34, m71 and m72 to m74, were run on the present RTL
+with ``make mutants-ul_sched JOBS=2``, all five killed.
+
+.. list-table:: Mutant runs of the scheduler
+   :header-rows: 1
+
+   * - rows
+     - test target
+     - outcome
+     - caught by
+   * - m34, m71 to m74
+     - ``test-ul-sched``
+     - 5 killed
+     - m34 by the pacer's ``TakeOnlyWhenCovered`` assertion. m71 starts a
+       paced packet only when the bucket exceeds its charge and is killed
+       by ``pacer_exact_charge``, in which the bucket meets the charge
+       exactly whenever a paced start falls due. m72 waits for an empty
+       descriptor read register before the next read and is killed by the
+       six ``sections_*`` tests. m73 and m74 by ``edf_distinct``
 
 In the run of m46 to m55 and m71 the eqy proofs took 408 s (m50), 130 s (m52) and
 389 s (m53) of wall time by eqy's own count, two at a time at ``JOBS=2``.

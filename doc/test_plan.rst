@@ -1048,7 +1048,7 @@ they are not independent of the design in the way the top-level model is.
      - pass
    * - UL scheduler and pacer
      - ``make test-ul-sched``
-     - 35
+     - 41
      - pass
    * - egress framer
      - ``make test-egress``
@@ -1066,6 +1066,49 @@ they are not independent of the design in the way the top-level model is.
      - ``make test-ts-phc``
      - 20
      - pass
+
+Six tests of the scheduler's bench check that sections of one or two-beat
+packets follow each other without a gap. The bench logs the cycle of every
+start and drop, and each test also passes the bench's checks of EDF order,
+the start rules and the pacer bucket.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - pass when
+   * - ``sections_back_to_back_one_symbol``
+     - 16 streams of four 1-PRB sections at MTU 9,000, ``PACER_RATE`` 625
+       with a full bucket, deadlines in an order other than the streams'
+     - 64 starts, every one 2 cycles after the last
+   * - ``sections_back_to_back_two_symbols``
+     - two symbols 50 ns apart with two 1-PRB sections per stream, so that
+       the classes of the two symbols alternate in deadline order
+     - 64 starts 2 cycles apart, alternating between the symbols class by
+       class
+   * - ``sections_back_to_back_symbol_change``
+     - a second symbol with later deadlines turns complete after the first
+       has started 20 of its 64 one-PRB sections
+     - 128 starts 2 cycles apart
+   * - ``sections_back_to_back_mtu_split``
+     - MTU 66 (one PRB per packet) and sections of one to three PRBs
+     - 127 starts 2 cycles apart
+   * - ``sections_back_to_back_with_drops``
+     - four streams late from the start, and deadlines that rise by 20 ns a
+       class while a class takes 25 ns, so that later classes turn late part
+       way
+     - every section started or dropped, some of both, and one of them every
+       2 cycles
+   * - ``sections_paced_symbols``
+     - three symbols 550 ns apart of 16 streams by four 1-PRB sections at
+       MTU 66 and ``PACER_RATE`` 625, the third in the first one's slot
+     - 192 starts, the first symbol drained before the third turns complete,
+       and no cycle in which the pacer and the egress allow a start passes
+       without one
+
+The egress and the pacer set the pace in these tests, with the descriptor
+port free in every cycle.
 
 Gate-level run
 --------------

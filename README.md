@@ -73,9 +73,10 @@ permutation in both formats is a rotation, done by a log-depth rotator.
   largest UL deadline.
 - UL scheduler (`mfh_ul_sched`, `mfh_ul_sort`, `mfh_ul_edf`): earliest
   deadline first over (symbol, stream) classes, the deadline table sorted
-  after each change, the head class of each symbol from a priority encoder,
-  MTU split, the transmit-open and deadline rules, and the next packet chosen
-  while the current one streams.
+  after each change, the classes of each symbol walked in deadline order and
+  merged across symbols, sections read up to four ahead of the packet offered
+  so that one-PRB sections start every second cycle, MTU split, and the
+  transmit-open and deadline rules.
 - Pacer (`mfh_pacer`): token bucket in 1/16 bytes, capped at one largest
   packet's charge.
 - Egress (`mfh_egress`): header and per-stream sequence numbers, one row read
@@ -222,7 +223,7 @@ Debian packages it needs.
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 111 of 111 cover points | make coverage |
-| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55), every row run on this RTL (`.ci/run` at b17d207) | make mutants |
+| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55) in `.ci/run` at b17d207; m38, m40 and m55 have left with their lines since, and the scheduler's rows m34, m71 and m72 to m74 were run again on its present RTL, 5 killed (make mutants-ul_sched) | make mutants |
 | `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 11 min 31 s and 4,686 CPU-s on 8 idle cores at 64f4084, and in 24 min 19 s and 6,283 CPU-s at b17d207 with two layout runs on six of them; passed in 41 min 29 s and 4,689 CPU-s on 2 cores at 2987f05 (`JOBS=2 nice -n 5 taskset -c 0,1`, layout runs on the other six), 74 min 25 s at 8844c00 on a slower host (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
