@@ -1048,7 +1048,7 @@ they are not independent of the design in the way the top-level model is.
      - pass
    * - UL scheduler and pacer
      - ``make test-ul-sched``
-     - 41
+     - 42
      - pass
    * - egress framer
      - ``make test-egress``
@@ -1067,10 +1067,12 @@ they are not independent of the design in the way the top-level model is.
      - 20
      - pass
 
-Six tests of the scheduler's bench check that sections of one or two-beat
-packets follow each other without a gap. The bench logs the cycle of every
-start and drop, and each test also passes the bench's checks of EDF order,
-the start rules and the pacer bucket.
+Seven tests of the scheduler's bench run sections of two-beat packets as
+fast as the egress takes them. Six check that they follow each other
+without a gap, and ``sections_overtaken`` checks that the sections read
+ahead give way to a symbol with earlier deadlines. The bench logs the cycle
+of every start and drop, and each test also passes the bench's checks of
+EDF order, the start rules and the pacer bucket.
 
 .. list-table::
    :header-rows: 1
@@ -1091,6 +1093,11 @@ the start rules and the pacer bucket.
      - a second symbol with later deadlines turns complete after the first
        has started 20 of its 64 one-PRB sections
      - 128 starts 2 cycles apart
+   * - ``sections_overtaken``
+     - a second symbol with earlier deadlines turns complete after the first
+       has started 20 of its 64 one-PRB sections
+     - 128 starts, every one in EDF order once the second symbol has been
+       eligible for ``UL_CHOICE_LAT`` cycles
    * - ``sections_back_to_back_mtu_split``
      - MTU 66 (one PRB per packet) and sections of one to three PRBs
      - 127 starts 2 cycles apart

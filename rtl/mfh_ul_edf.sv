@@ -315,6 +315,10 @@ module mfh_ul_edf
   `MFH_ASSERT(TakesInOrder, !take_o || !last_valid_q || goes_first(
               last_due_q, take_due_o, ctx_i[last_ctx_q].symbol, ctx_i[take_ctx_o].symbol,
               last_stream_q, take_stream_o), clk_i, rst_ni)
-  `MFH_ASSERT(CursorInRange, cursor_q[0] <= CURSOR_W'(LAYERS), clk_i, rst_ni)
+
+  for (genvar c = 0; c < UL_CONTEXTS; c++) begin : g_lane_assert
+    `MFH_ASSERT(CursorInRange, cursor_q[c] <= CURSOR_W'(LAYERS), clk_i, rst_ni)
+    `MFH_ASSERT(HeadOnlyWhenEligible, !head_valid_q[c] || $past(eligible[c]), clk_i, rst_ni)
+  end
 
 endmodule

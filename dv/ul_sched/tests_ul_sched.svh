@@ -621,6 +621,37 @@ task automatic test_sections_symbol_change();
               ));
 endtask
 
+// A symbol with earlier deadlines turns complete while one-PRB sections of
+// another leave every second cycle. The sections read ahead must give way
+// within UL_CHOICE_LAT, which the bench's EDF check holds every start to.
+task automatic test_sections_overtaken();
+  bit ok;
+  int first_b = -1;
+  longint first;
+  do_reset(4);
+  set_rate(16000);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 30000);
+  first = time_now() + 100;
+  open_context(1, 700, first, 0);
+  open_context(2, 699, first - 2000, 1);
+  add_short_sections(1, 0, LAYERS - 1, 1);
+  add_short_sections(2, 0, LAYERS - 1, 1);
+  fill_context(1);
+  wait_starts(20);
+  fill_context(2);
+  wait_done(60000, ok);
+  foreach (start_log_ctx[i]) if (first_b < 0 && start_log_ctx[i] == 2) first_b = i;
+  $display("  sections_overtaken: first start of the second symbol is start %0d", first_b);
+  finish_test("sections_overtaken", ok && start_count == 128 && late_count == 0 && first_b >= 20 &&
+              first_b < 30, $sformatf(
+              "done %0b, starts %0d, late %0d, first start of the second symbol %0d",
+              ok,
+              start_count,
+              late_count,
+              first_b
+              ));
+endtask
+
 // One PRB per packet, sections of one to three PRBs
 task automatic test_sections_mtu_split();
   bit ok;
@@ -741,6 +772,7 @@ task automatic run_tests();
   test_sections_one_symbol();
   test_sections_two_symbols();
   test_sections_symbol_change();
+  test_sections_overtaken();
   test_sections_mtu_split();
   test_sections_with_drops();
   test_sections_paced_symbols();
