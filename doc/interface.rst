@@ -767,11 +767,12 @@ every cycle. Back-to-back packets leave with no idle cycle between them when
 the pacer allows, across sections, classes and symbols as well.
 
 The scheduler reads each section's descriptor ahead of its packets, at most
-one read in every second cycle and none in a cycle in which the UL contexts
-store a UL C-plane descriptor. Where single-packet sections of one or two
-PRBs start every second cycle, each such store can therefore delay a start
-by one cycle. Starts also pause while the scheduler chooses afresh after a
-change that can reorder the sections it has read ahead: a symbol that turns
+one read in every second cycle and none in a cycle in which a UL C-plane
+frame is looked up in the UL contexts (``st_req`` with ``ul`` set, Uplink
+unit interfaces). Where single-packet sections of one or two PRBs start
+every second cycle, each such lookup can therefore delay a start by one
+cycle. Starts also pause while the scheduler chooses afresh after a change
+that can reorder the sections it has read ahead: a symbol that turns
 eligible with a class ahead of them, a symbol that stops being eligible, or a
 new deadline table or MTU.
 
