@@ -403,3 +403,102 @@ the exchange (``make test-ts-proto``) and of the RX tap and TX merge
        ``STEP_DROPPED`` now count one cycle after the step (Counters).
      - ``make synth-ts-paths``, ``ts_phc_servo_step_checks``,
        ``servo_epoch_discard``, ``servo_step_policy``, ``ts_step_dropped``
+
+After release 1.0
+-----------------
+
+Rows E1 to E8 were found after release 1.0, by working cases through both
+blocks at their ports and through the layout constraints. They were not
+found by a review round. The tests named are in ``make test-top``, ``make
+test-top-64``, ``make test-ts`` and ``make test-ts-int``, and the unit tests
+in the benches of their units. Each test named failed on the RTL before the
+fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - Sixteen streams of four 1-PRB UL sections at MTU 9,000 with a full
+       pacer bucket. The scheduler formed one packet ahead, so a new section
+       started at most every 7 cycles and every 11 at a class change, 375
+       idle cycles over 64 two-beat frames. Three such symbols 550 ns apart
+       at MTU 66, under a set that the check passes, overran 102 packets.
+     - high
+     - The EDF choice takes a whole class every second cycle from lanes that
+       walk each symbol's classes in deadline order, and formed packets wait
+       in a 4-entry queue. Sections taken but not yet started are given back
+       on a change of eligibility, deadline table or MTU.
+     - ``top_ul_short_back_to_back``, ``top_ul_short_symbol_change``,
+       ``top_ul_short_no_loss``, ``sections_back_to_back_*``,
+       ``sections_paced_symbols``
+   * - E2
+     - A time step or a cleared ``CTRL.ENABLE`` during an alignment. An
+       abort left the divider's count, a step in the last cycles of an
+       enable's hold broke the timebase's own assertion, a step in ``w + 2``
+       or ``w + 3`` was ignored, and a stop in the step cycle dropped the
+       symbols the step skipped from ``ABANDONED``.
+     - medium
+     - The divider clears its count on an abort, a step in ``w + 2`` or
+       ``w + 3`` is taken, and the skipped symbols are counted together at
+       ``A + 255`` whatever a later stop does (Time step, event cycles).
+     - ``top_align_step_*``, ``top_align_stop_*``, ``top_step_then_stop``,
+       ``timebase_stop_*``, ``timebase_enable_step_*``
+   * - E3
+     - At ``MAX_PRB_P = 64`` the check passed carriers of 65 to 275 PRBs,
+       and ``CARRIER`` reset to 275. Every RE from 768 on played as zero,
+       and UL packets carried wrong payload.
+     - high
+     - Code 2 and the ``CARRIER`` reset follow ``MAX_PRB_P``, and code 8
+       uses the clear time of the build.
+     - ``top64_carrier_limit``, ``top64_full_traffic``,
+       ``top64_clear_time``, ``regs_check_build``
+   * - E4
+     - PTP time 100 ppm fast against ``clk_i`` with a set 0.5 ns inside
+       code 11. Six of 28 symbols were abandoned by the play-out rule,
+       because the check compared cycles with PTP time without margin.
+     - medium
+     - Codes 6, 8, 10, 11 and 13 count a cycle as 3.125 x 513 / 512 ns, so
+       a set that passes holds up to 1,953 ppm.
+     - ``top_check_rate_limits``, ``top_check_rate_code11``,
+       ``top_check_rate_inside_1000ppm``, ``regs_check_codes``
+   * - E5
+     - A U-plane frame of two full beats followed by a last beat with
+       ``tkeep`` 0 was counted malformed, though its length is right.
+     - medium
+     - The length check takes one empty last beat after a full beat.
+     - ``top_uplane_empty_last_beat``, ``ingress_empty_last_beat``
+   * - E6
+     - ``CTRL.SERVO_EN`` cleared while a sample in ACQUIRE was processed.
+       The servo forced FREE_RUN at once, the sample then found FREE_RUN
+       and stepped the PHC, and the scheduler abandoned every symbol in
+       flight.
+     - high
+     - The enable rule waits for the sample's last cycle and acts after it.
+     - ``ts_same_cycle_servo_en_acquire``, ``ts_same_cycle_servo_en_locked``,
+       ``servo_enable_mid_sample``
+   * - E7
+     - The scheduler alone reset after 40 beats of a 141-beat frame. The
+       merge never learnt of it, held every Delay_Req until the scheduler's
+       next frame ended, and joined that frame to the cut one at the MAC.
+     - high
+     - The core takes the scheduler's reset on ``s_axis_rst_ni`` and closes
+       a cut frame with a beat that carries ``tlast`` and the discard bit.
+     - ``ts_int_sched_reset_midframe``, ``ts_int_sched_reset_idle``,
+       ``ts_int_sched_reset_stalled``, ``tx_scheduler_reset_mid_frame``,
+       ``make formal-ts-tx``
+   * - E8
+     - The minimum input delay of a unit laid out alone was 312.5 ps,
+       referred to one of its own flops. A neighbour's flop driving the
+       port launches about 30 ps after the edge, so every input path was
+       credited with some 280 ps of hold margin that it does not have.
+     - medium
+     - The minimum input delay is 30 ps, the fastest launch of an ASAP7
+       flop at the fast corner, and each layout reports the worst hold of
+       its port paths at both corners.
+     - ``make pnr`` (port hold columns)
