@@ -502,3 +502,16 @@ fix.
        flop at the fast corner, and each layout reports the worst hold of
        its port paths at both corners.
      - ``make pnr`` (port hold columns)
+
+The UL scheduler that E1 called for changes the uplink architecture, so it
+was reviewed on its own by working cases through its RTL and the Uplink
+sections of the interface specification, with the unit bench and a copy of
+it given random MTU and deadline table changes, a descriptor port ready
+from 0 to 100% of cycles, egress hold-off and a context freed and taken by
+a new symbol while its sections were queued. The cases worked were a flush
+meeting a take, a start and a descriptor read's answer, sections given back
+and taken again, contexts ending or reused with sections queued, deadline
+drops with later sections queued, the drain rule, EDF ties across the
+symbol number wrap, and the cycle budgets of a take and of a restart after
+a change of eligibility. No fault was shown. Two weaknesses of the unit
+bench were found and are listed in the README's known issues.
