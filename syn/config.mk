@@ -53,10 +53,12 @@ export PLACE_DENSITY    ?= 0.55
 # rows in every channel between banks.
 export MACRO_PLACE_HALO  = 5 5
 
-# Hold is repaired to a 5 ps margin at clock tree synthesis and global route,
-# because the routed parasitics move a repaired path by a few ps (the play-out
-# ended routing at -4.4 ps with the repair aimed at 0).
-export HOLD_SLACK_MARGIN = 5
+# Hold is repaired to a 20 ps margin at clock tree synthesis and global route,
+# because the routed parasitics move a repaired path by several ps. With the
+# 30 ps minimum input delay, an input that drives an SRAM macro's data pin
+# through one buffer passed the repair at global route and ended routing at
+# -7.8 ps at BC in the section table, where a 5 ps margin had been asked for.
+export HOLD_SLACK_MARGIN = 20
 
 # The synchronized reset is timed from clock tree synthesis on, after
 # placement has buffered it.
