@@ -860,10 +860,12 @@ one read in every second cycle and none in a cycle in which a UL C-plane
 frame is looked up in the UL contexts (``st_req`` with ``ul`` set, Uplink
 unit interfaces). Where single-packet sections of one or two PRBs start
 every second cycle, each such lookup can therefore delay a start by one
-cycle. Starts also pause while the scheduler chooses afresh after a change
-that can reorder the sections it has read ahead: a symbol that turns
-eligible with a class ahead of them, a symbol that stops being eligible, or a
-new deadline table or MTU.
+cycle. Starts also pause while the scheduler chooses afresh after a symbol
+stops being eligible, or after a new deadline table or MTU. A symbol that
+turns eligible with a class ahead of the sections already taken does not
+pause starts. Those sections go first while its classes are taken, and any
+of them that has not ended by the 16th cycle after the change is given back
+in that cycle, which pauses starts as above.
 
 The scheduler sees a change of eligibility, of a context or of the deadline
 table within ``UL_CHOICE_LAT = 16`` cycles. The order of two packets is free

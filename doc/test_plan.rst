@@ -1279,8 +1279,8 @@ schedule whose skip window holds three symbols:
 - a step while a set waits, where the skipped symbols are counted against the
   set of their own slot (``timebase_step_with_pending*``)
 
-Seven tests of the scheduler's bench run sections of two-beat packets as
-fast as the egress takes them. Six check that they follow each other
+Eight tests of the scheduler's bench run sections of two-beat packets as
+fast as the egress takes them. Seven check that they follow each other
 without a gap, and ``sections_overtaken`` checks that the sections read
 ahead give way to a symbol with earlier deadlines. The bench logs the cycle
 of every start and drop, and each test also passes the bench's checks of
@@ -1310,6 +1310,12 @@ EDF order, the start rules and the pacer bucket.
        has started 20 of its 64 one-PRB sections
      - 128 starts, every one in EDF order once the second symbol has been
        eligible for ``UL_CHOICE_LAT`` cycles
+   * - ``sections_overtaken_back_to_back``
+     - as ``sections_overtaken``, with deadlines falling by stream, so that
+       every class of the older symbol goes ahead of those taken from the
+       newer one
+     - 128 starts 2 cycles apart with no idle cycle while the egress is
+       ready, the older symbol's 64 starts in one run
    * - ``sections_back_to_back_mtu_split``
      - MTU 66 (one PRB per packet) and sections of one to three PRBs
      - 127 starts 2 cycles apart

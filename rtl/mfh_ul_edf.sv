@@ -275,7 +275,7 @@ module mfh_ul_edf
         last_valid_q  <= 1'b1;
         last_ctx_q    <= take_ctx_o;
         last_stream_q <= take_stream_o;
-      end else if (idle_i || restart_i || hold_i) begin
+      end else if (idle_i || restart_i || hold_i || reorder_o) begin
         last_valid_q <= 1'b0;
       end
       for (int c = 0; c < UL_CONTEXTS; c++) begin
@@ -312,7 +312,7 @@ module mfh_ul_edf
   `MFH_ASSERT(WinnerWhenAny, !(|cmp_valid_q) || (|wins), clk_i, rst_ni)
   `MFH_ASSERT(TakeFromHead, !take_o || head_valid_q[take_ctx_o], clk_i, rst_ni)
   `MFH_ASSERT(TakesApart, !(take_o && $past(take_o)), clk_i, rst_ni)
-  `MFH_ASSERT(TakesInOrder, !take_o || !last_valid_q || goes_first(
+  `MFH_ASSERT(TakesInOrder, !take_o || !last_valid_q || reorder_o || goes_first(
               last_due_q, take_due_o, ctx_i[last_ctx_q].symbol, ctx_i[take_ctx_o].symbol,
               last_stream_q, take_stream_o), clk_i, rst_ni)
 

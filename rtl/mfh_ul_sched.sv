@@ -43,6 +43,11 @@ module mfh_ul_sched
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SECT_IDX_W = $clog2(SECTIONS_PER_STREAM);
   localparam int unsigned LAT_NS_W = 12;  // start-to-last-beat time, up to 466 ns
+  localparam int unsigned KEPT_W = $clog2(SECTIONS_PER_STREAM + QUEUE_DEPTH + 2);
+  // Cycles from a reorder to the flush of what it kept. The reorder comes
+  // four cycles after the change of eligibility.
+  localparam int unsigned GRACE_CYCLES = UL_CHOICE_LAT - 4;
+  localparam int unsigned GRACE_W = $clog2(GRACE_CYCLES);
 
   localparam int unsigned TRIPLE_W = PRB_W + 2;
   localparam int unsigned SCALED_W = LAT_NS_W + 5;
@@ -419,15 +424,27 @@ module mfh_ul_sched
   assign handover = queue_count_q != '0 && !flush && (offer_state_q == OFFER_EMPTY || done);
 
   // FLUSH
-  // Every section taken and not started is given back when the order it was
-  // taken in may be wrong: a new table or MTU, a symbol that turned eligible
-  // with a class ahead of one taken, or one that lost eligibility with
-  // sections taken.
+  // Every section taken and not started is given back on a new table or
+  // MTU, or when a symbol loses eligibility with sections taken. A symbol
+  // that turns eligible with a class ahead of one taken flushes nothing, so
+  // the port stays busy while its classes queue up behind. The sections
+  // taken by then are counted, and those not ended GRACE_CYCLES after the
+  // reorder are flushed, so that every start out of deadline order falls
+  // within UL_CHOICE_LAT of the change.
   logic [UL_CONTEXTS-1:0] taken;
+  logic [     KEPT_W-1:0] in_flight;
+  logic [     KEPT_W-1:0] kept_q;  // taken before a reorder, not yet ended
+  logic [    GRACE_W-1:0] grace_q;
+  logic                   overdue;
 
   always_comb begin
     taken = '0;
-    if (class_valid_q) taken[class_ctx_q] = 1'b1;
+    in_flight = KEPT_W'(read_live) + KEPT_W'(form_valid_q) + KEPT_W'(queue_count_q) +
+                KEPT_W'(offer_state_q != OFFER_EMPTY);
+    if (class_valid_q) begin
+      taken[class_ctx_q] = 1'b1;
+      for (int j = 0; j < SECTIONS_PER_STREAM; j++) in_flight += KEPT_W'(class_sections_q[j]);
+    end
     if (read_live) taken[read_ctx_q] = 1'b1;
     if (form_valid_q) taken[form_q.ctx] = 1'b1;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
@@ -436,8 +453,25 @@ module mfh_ul_sched
     if (offer_state_q != OFFER_EMPTY) taken[offer_q.ctx] = 1'b1;
   end
 
-  assign flush = table_changed || max_changed || reorder || |(taken & ~eligible);
-  assign idle  = taken == '0;
+  assign overdue = kept_q != '0 && grace_q == '0;
+  assign flush   = table_changed || max_changed || |(taken & ~eligible) || overdue;
+  assign idle    = taken == '0;
+
+  // A second reorder recounts the sections but keeps the first deadline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q  <= '0;
+      grace_q <= '0;
+    end else if (flush) begin
+      kept_q  <= '0;
+      grace_q <= '0;
+    end else begin
+      if (reorder) kept_q <= in_flight - KEPT_W'(done);
+      else if (kept_q != '0) kept_q <= kept_q - KEPT_W'(done);
+      if (reorder && kept_q == '0) grace_q <= GRACE_W'(GRACE_CYCLES - 1);
+      else if (grace_q != '0) grace_q <= grace_q - GRACE_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -652,6 +652,54 @@ task automatic test_sections_overtaken();
               ));
 endtask
 
+// As above with deadlines falling by stream, so the older symbol's classes
+// overtake every class read ahead of the newer one. The packets already read
+// ahead leave while the new choice is made, with no idle start cycle, and
+// the older symbol then leaves whole.
+task automatic test_sections_overtaken_back_to_back();
+  bit ok;
+  bit whole = 1'b1;
+  int first_b = -1;
+  int last_b = -1;
+  int spacing;
+  longint first;
+  do_reset(4);
+  set_rate(16000);
+  for (int s = 0; s < LAYERS; s++) set_deadline(s, 20000 - 100 * s);
+  first = time_now() + 100;
+  open_context(1, 700, first, 0);
+  open_context(2, 699, first - 2000, 1);
+  add_short_sections(1, 0, LAYERS - 1, 1);
+  add_short_sections(2, 0, LAYERS - 1, 1);
+  fill_context(1);
+  wait_starts(20);
+  count_gaps = 1'b1;
+  fill_context(2);
+  wait_done(60000, ok);
+  foreach (start_log_ctx[i]) begin
+    if (start_log_ctx[i] == 2) begin
+      if (first_b < 0) first_b = i;
+      last_b = i;
+    end
+  end
+  if (first_b < 0 || last_b - first_b != 63) whole = 1'b0;
+  spacing = largest_spacing(start_log_cyc);
+  $display("  sections_overtaken_back_to_back: second symbol from start %0d, %0d idle cycles",
+           first_b, gap_cycles);
+  finish_test("sections_overtaken_back_to_back",
+              ok && start_count == 128 && late_count == 0 && whole && first_b >= 20 &&
+              first_b < 30 && spacing == 2 && gap_cycles == 0, $sformatf(
+              "done %0b, starts %0d, late %0d, second symbol whole %0b from start %0d, largest spacing %0d, %0d idle cycles",
+              ok,
+              start_count,
+              late_count,
+              whole,
+              first_b,
+              spacing,
+              gap_cycles
+              ));
+endtask
+
 // One PRB per packet, sections of one to three PRBs
 task automatic test_sections_mtu_split();
   bit ok;
@@ -773,6 +821,7 @@ task automatic run_tests();
   test_sections_two_symbols();
   test_sections_symbol_change();
   test_sections_overtaken();
+  test_sections_overtaken_back_to_back();
   test_sections_mtu_split();
   test_sections_with_drops();
   test_sections_paced_symbols();
