@@ -861,7 +861,8 @@ frame is looked up in the UL contexts (``st_req`` with ``ul`` set, Uplink
 unit interfaces). Where single-packet sections of one or two PRBs start
 every second cycle, each such lookup can therefore delay a start by one
 cycle. Starts also pause while the scheduler chooses afresh after a symbol
-stops being eligible, or after a new deadline table or MTU. A symbol that
+stops being eligible, or after a new deadline table. A new MTU holds starts
+for two cycles, in which the packet offered is resized. A symbol that
 turns eligible with a class ahead of the sections already taken does not
 pause starts. Those sections go first while its classes are taken, and any
 of them that has not ended by the 16th cycle after the change is given back

@@ -1279,10 +1279,11 @@ schedule whose skip window holds three symbols:
 - a step while a set waits, where the skipped symbols are counted against the
   set of their own slot (``timebase_step_with_pending*``)
 
-Eight tests of the scheduler's bench run sections of two-beat packets as
+Nine tests of the scheduler's bench run sections of two-beat packets as
 fast as the egress takes them. Seven check that they follow each other
-without a gap, and ``sections_overtaken`` checks that the sections read
-ahead give way to a symbol with earlier deadlines. The bench logs the cycle
+without a gap, ``sections_mtu_change`` allows the two cycles of a resize,
+and ``sections_overtaken`` checks that the sections read ahead give way to
+a symbol with earlier deadlines. The bench logs the cycle
 of every start and drop, and each test also passes the bench's checks of
 EDF order, the start rules and the pacer bucket.
 
@@ -1319,6 +1320,11 @@ EDF order, the start rules and the pacer bucket.
    * - ``sections_back_to_back_mtu_split``
      - MTU 66 (one PRB per packet) and sections of one to three PRBs
      - 127 starts 2 cycles apart
+   * - ``sections_mtu_change``
+     - 16 streams of four 2-PRB sections, one packet each, with the MTU
+       lowered to 66 (one PRB per packet) after 20 starts
+     - every section started in full, none late, and no two starts more
+       than 4 cycles apart
    * - ``sections_back_to_back_with_drops``
      - four streams late from the start, and deadlines that rise by 20 ns a
        class while a class takes 25 ns, so that later classes turn late part

@@ -134,9 +134,10 @@ module mfh_ul_sched
   );
 
   // CONFIGURATION CHANGES
-  // A new deadline table or MTU gives back every section taken. The lanes
-  // stay off until the cycle after the sort ends, when their ranked pending
-  // bits follow the finished order.
+  // A new deadline table gives back every section taken. The lanes stay off
+  // until the cycle after the sort ends, when their ranked pending bits
+  // follow the finished order. A new MTU only resizes the packet offered,
+  // because the sections taken do not depend on it.
   logic [PRB_W-1:0] max_prbs_q;
   logic             max_changed;
   logic             hold_q;
@@ -410,9 +411,9 @@ module mfh_ul_sched
   // The egress and the pacer learn of a start in the next cycle, so no
   // start follows another directly
   assign offer_go = offer_state_q == OFFER_READY && offer_alive && open_now && !late_now &&
-                    pace_ok && !start_q;
+                    pace_ok && !start_q && !max_changed;
   assign start = offer_go && pkt_ready_i;
-  assign drop = offer_state_q == OFFER_READY && offer_alive && late_now;
+  assign drop = offer_state_q == OFFER_READY && offer_alive && late_now && !max_changed;
   assign done = drop || (start && offer_q.last);
 
   always_comb begin
@@ -421,11 +422,12 @@ module mfh_ul_sched
   end
 
   // The queue head moves up when the offer is empty or its section ends
-  assign handover = queue_count_q != '0 && !flush && (offer_state_q == OFFER_EMPTY || done);
+  assign handover = queue_count_q != '0 && !flush && !max_changed &&
+                    (offer_state_q == OFFER_EMPTY || done);
 
   // FLUSH
-  // Every section taken and not started is given back on a new table or
-  // MTU, or when a symbol loses eligibility with sections taken. A symbol
+  // Every section taken and not started is given back on a new table, or
+  // when a symbol loses eligibility with sections taken. A symbol
   // that turns eligible with a class ahead of one taken flushes nothing, so
   // the port stays busy while its classes queue up behind. The sections
   // taken by then are counted, and those not ended GRACE_CYCLES after the
@@ -454,7 +456,7 @@ module mfh_ul_sched
   end
 
   assign overdue = kept_q != '0 && grace_q == '0;
-  assign flush   = table_changed || max_changed || |(taken & ~eligible) || overdue;
+  assign flush   = table_changed || |(taken & ~eligible) || overdue;
   assign idle    = taken == '0;
 
   // A second reorder recounts the sections but keeps the first deadline
@@ -518,9 +520,13 @@ module mfh_ul_sched
     end else begin
       unique case (offer_state_q)
         OFFER_EMPTY: if (handover) offer_state_q <= OFFER_LIMIT;
-        OFFER_LIMIT: offer_state_q <= offer_alive ? OFFER_READY : OFFER_EMPTY;
+        OFFER_LIMIT: begin
+          if (!offer_alive) offer_state_q <= OFFER_EMPTY;
+          else if (!max_changed) offer_state_q <= OFFER_READY;
+        end
         OFFER_READY: begin
           if (!offer_alive) offer_state_q <= OFFER_EMPTY;
+          else if (max_changed) offer_state_q <= OFFER_LIMIT;
           else if (done) offer_state_q <= handover ? OFFER_LIMIT : OFFER_EMPTY;
           else if (start) offer_state_q <= OFFER_LIMIT;
         end
@@ -534,6 +540,8 @@ module mfh_ul_sched
       offer_q <= '0;
     end else if (handover) begin
       offer_q <= arriving;
+    end else if (max_changed && offer_state_q != OFFER_EMPTY) begin
+      offer_q <= split(offer_q, cfg_derived_i.max_pkt_prbs);
     end else begin
       unique case (offer_state_q)
         OFFER_LIMIT: offer_q.limit <= limit(offer_q).limit;

@@ -724,6 +724,33 @@ task automatic test_sections_mtu_split();
               ));
 endtask
 
+// Two-PRB sections leave as one packet each until the MTU drops to one
+// PRB a packet. Only the packet offered is resized, so starts go on with at
+// most the two cycles of the resize between them.
+task automatic test_sections_mtu_change();
+  bit ok;
+  int spacing;
+  do_reset(4);
+  set_rate(16000);
+  open_context(0, 3100, time_now() + 100, 0);
+  add_short_sections(0, 0, LAYERS - 1, 2);
+  fill_context(0);
+  wait_starts(20);
+  set_mtu(66);
+  wait_done(60000, ok);
+  spacing = largest_spacing(start_log_cyc);
+  $display("  sections_mtu_change: %0d starts, largest start spacing %0d cycles", start_count,
+           spacing);
+  finish_test("sections_mtu_change", ok && start_count > 64 && late_count == 0 && spacing <= 4,
+              $sformatf(
+              "done %0b, starts %0d, late %0d, largest start spacing %0d cycles",
+              ok,
+              start_count,
+              late_count,
+              spacing
+              ));
+endtask
+
 // Streams 0 to 3 are late from the start. The deadlines of the others rise
 // by 20 ns a class while a class of four sections takes 25 ns, so the later
 // classes turn late part way. A drop takes the place of a start, so some
@@ -823,6 +850,7 @@ task automatic run_tests();
   test_sections_overtaken();
   test_sections_overtaken_back_to_back();
   test_sections_mtu_split();
+  test_sections_mtu_change();
   test_sections_with_drops();
   test_sections_paced_symbols();
 endtask
