@@ -77,6 +77,15 @@ stopping the schedule and for a slot that leaves RECEIVING under traffic.
   ``w + 1`` and runs from ``w + 2``. A cleared ``ENABLE`` abandons in
   ``w + 2`` as a time step does, without counting a step. Every alignment
   lasts 256 cycles, and a frame without an open window during it is early.
+- A step or a stop puts its abandons in ``ABANDONED`` at the end of
+  ``A - 1`` and a step in ``TIME_STEPS`` at the end of ``A``. The skipped
+  symbols of every step, counted with the active set, go in at the end of
+  ``A + 256``, six a cycle, unless a step up to ``A + 256`` or an enable
+  written up to ``A + 253`` starts a new alignment first. A set that becomes
+  active while the schedule is stopped inside that window is an undecided
+  stimulus. A read the test places on an exact cycle is checked against
+  these cycles without slack, and every other read allows three cycles
+  either way.
 - Each row write reaches the slot 8 cycles after its beat was taken, and
   only while the slot is RECEIVING. When the slot leaves, the model counts
   each packet that loses a beat once in ``DL_UNDERRUN``, in the leaving
@@ -300,11 +309,14 @@ counterexamples.
        layers must play zero after the change.
      - A4, layer count under traffic
    * - ``top_step_receive``
-     - A forward time step while a 49-beat packet is arriving, the next window
-       opening 2 ns after the hold-off, with data on its first cycle.
+     - 2 layers by 64 PRBs, symbols 4,800 ns apart, ``RX_EARLY`` 1,560 ns
+       (rule 8 allows 1,575 ns). A forward time step while a 49-beat packet
+       is arriving, the next window opening 2 ns after the hold-off, with
+       data on its first cycle.
      - A7, time step
    * - ``top_step_playout``
-     - A forward step in the middle of a play-out, a backward step in the
+     - The set of ``top_step_receive``. A forward step in the middle of a
+       play-out, a backward step in the
        middle of the next one, and a step between prefetch and play-out, each
        followed by data in the first symbol after the hold-off.
      - A7, time step, ``dl_step_during_fill_then_play``
@@ -314,8 +326,18 @@ counterexamples.
        step. Its tail must not be written anywhere.
      - ``dl_stalled_packet_after_reuse``
    * - ``top_prefetch_on_last_beat``
-     - A changeover that puts a prefetch on or before the previous symbol's
-       last beat (abandoned), and one that puts it one cycle after (played).
+     - Three changeovers from one-layer 152-PRB symbols 6,000 ns apart with
+       ``PREFETCH_LEAD`` 288 ns, on the limit of rule 11, to 8-PRB symbols.
+       The short set's lead (307, 304 and 300 ns, found by search) puts the
+       prefetch of its first symbol one cycle before, on and one cycle after
+       the last beat of the long symbol before it. The play-out rule must
+       abandon it in the first two cases and play it in the third. No passing
+       set alone can bring a prefetch that close at a nominal clock, because
+       rule 11 leaves at least ``K / 512`` cycles. The test checks the
+       precoder sidebands of every cycle from the long symbol's first beat to
+       40 cycles after the short one's last, ``ABANDONED``, ``DL_PLAYED``,
+       and ``DL_MISSING``, which must count the short symbol's section
+       without data only when it plays.
      - A9, B5, ``dl_prefetch_on_last_beat``
    * - ``top_step_pending_commit``
      - A time step while a committed set waits for its slot boundary. The
@@ -342,9 +364,11 @@ counterexamples.
        and traffic, then a reset in the middle of a play-out.
      - reset in mid-traffic
    * - ``top_back_to_back``
-     - A set just inside the play-out spacing rule (K x 3.125 + PREFETCH_LEAD
-       equal to the shortest symbol) runs back to back, and one 1 ns outside
-       is refused with code 11.
+     - 2 layers by 152 PRBs, symbols 6,000 ns apart, ``PREFETCH_LEAD``
+       288 ns, just inside rule 11 (``K x 3.125 x 513 / 512 +
+       PREFETCH_LEAD`` is 5,999.1 ns). 30 symbols play back to back, every
+       first beat on its instant and none abandoned. The same set with
+       289 ns is refused with code 11.
      - A9
    * - ``top_period_change``
      - A slot period of 67,200 ns changed to 61,600 ns under traffic. Symbol
@@ -431,7 +455,8 @@ counterexamples.
        outcome and of ``DL_UNDERRUN`` after each abandon. Passes.
      - abandon within 8 cycles of a first beat
    * - ``top_abandon_at_refusal``
-     - A changeover from 152-PRB to 8-PRB symbols whose prefetch lead is
+     - A changeover from 152-PRB symbols (``PREFETCH_LEAD`` 288 ns, on the
+       limit of rule 11) to 8-PRB symbols whose prefetch lead is
        chosen so that the prefetch of the first short symbol falls exactly on
        the last beat of the long one, where the play-out rule refuses it. The
        abandon cycle is placed on that last beat and one cycle after it, each
@@ -777,20 +802,33 @@ counterexamples.
        On this RTL ``_8``, ``_32`` and ``_64`` stop on ``DivIdleCount``
        right after the abandon. The others pass.
      - stop during an alignment
-   * - ``top_step_then_stop``
+   * - ``top_step_then_stop``, ``_100``, ``_254``
      - 2 layers by 4 PRBs, symbols 4,000 ns apart, running. A time step to
        500 ns before the window open of a symbol, so that its skip window
        holds three symbols, and ``ENABLE`` cleared with its access phase in
-       the step cycle ``A``, so the stop abandons in ``A + 2`` inside the
-       step's alignment. ``ABANDONED`` must count the symbols that held a
-       DL slot in ``A - 1`` and the three skipped ones. The specification
-       does not yet give the cycle by which the skipped symbols are counted,
-       so the test reads ``ABANDONED`` 5,000 cycles after the step, when
-       every skipped window has passed. Three probes, each followed by a
-       new enable.
-       Fails on this RTL: ``ABANDONED`` reads 1 where 4 are due, then 0
-       where 3 are due.
+       the step cycle ``A``, in ``A + 100`` or in ``A + 254``, so the stop
+       abandons in the step's alignment or in ``A + 256``. ``ABANDONED`` is
+       read on exact cycles around each event cycle ``x`` of the table
+       "Event cycles of a step and a stop": the step's abandons (``A - 2``,
+       the symbols that held a DL slot in ``A - 1``), the stop's (none) and
+       the three skipped symbols (``A + 255``). Four probes, reading in
+       ``x + 1`` and ``x + 3``, then in ``x`` and ``x + 2``, so that each
+       count must be seen first by the read in ``x + 2``. A read closer than
+       two cycles to the stop's write is left out, so the base test cannot
+       read in ``A - 1`` and ``A``. The reference model checks the same reads
+       without slack, and ``ABANDONED`` and ``TIME_STEPS`` again 5,000 cycles
+       after the step. Each probe is followed by a new enable.
+       Passes.
      - time step, stop
+   * - ``top_step_then_step_150``, ``_300``
+     - As ``top_step_then_stop``, with a second time step in ``A + 150`` or
+       ``A + 300`` instead of the stop, whose skip window holds two symbols.
+       The step in ``A + 150`` drops the three skipped symbols of the first,
+       and the one in ``A + 300`` comes after their count and keeps them.
+       ``ABANDONED`` is read around ``A - 2``, the second step's abandon
+       cycle less two, ``A + 255`` and the second step's cycle plus 255.
+       Passes.
+     - time step during an alignment
    * - ``top_check_rate_limits``
      - Sets just inside and just outside rules 6, 8, 10, 11 and 13 with a
        cycle of 3.125 x 513 / 512 ns, each outside set inside the rule with

@@ -357,6 +357,40 @@ package mfh_top_tb_env_pkg;
       for (int c = 0; c < int'(NUM_COUNTERS); c++) reg_read(A_COUNTER + 4 * c, v);
     endtask
 
+    // Counter read with its access phase in exactly cycle r, checked by the
+    // model without slack. Reads two cycles apart run back to back.
+    task read_counter_at(input int unsigned idx, input int r, output logic [31:0] data);
+      tb_ev ev;
+      if (vif.cyc > r - 1)
+        bench_error($sformatf("counter read meant for cycle %0d asked in %0d", r, vif.cyc));
+      wait_cycle(r - 1);
+      vif.psel_i = 1;
+      vif.penable_i = 0;
+      vif.pwrite_i = 0;
+      vif.paddr_i = APB_AW'(A_COUNTER + 4 * idx);
+      vif.pwdata_i = 0;
+      vif.pstrb_i = 4'h0;
+      vif.pprot_i = 3'b000;
+      @(negedge vif.clk);
+      vif.penable_i = 1;
+      if (vif.cyc != r)
+        bench_error($sformatf("counter read in cycle %0d, meant for %0d", vif.cyc, r));
+      @(negedge vif.clk);
+      data = apb_rdata_seen;
+      if (apb_err_seen !== 1'b0 || apb_ready_seen !== 1'b1)
+        bench_error($sformatf("counter read in cycle %0d not taken cleanly", r));
+      vif.psel_i = 0;
+      vif.penable_i = 0;
+      ev = new();
+      ev.cycle = r;
+      ev.kind = EV_CNT_READ;
+      ev.index = idx;
+      ev.value = data;
+      ev.exact = 1;
+      if (idx >= C_UL_INCOMPLETE) ul.events.push_back(ev);
+      else model.events.push_back(ev);
+    endtask
+
     // Reads one counter and checks it against the test's own expectation too
     task expect_counter(input int unsigned idx, input int unsigned value);
       logic [31:0] v;

@@ -62,6 +62,7 @@ package mfh_top_tb_model_pkg;
     int unsigned index;
     logic [31:0] value;
     tb_cfg cfg;
+    bit exact;  // a counter read checked without the slack of COUNT_SLACK events
   endclass
 
   // COUNTER WINDOWS AND FAILURES
@@ -116,14 +117,18 @@ package mfh_top_tb_model_pkg;
       cnt[idx] = kept;
     endfunction
 
+    // An event counted at the end of cycle x is seen by a read whose access
+    // phase is in x + 1 or later. Other reads allow a few cycles either way.
     function void check_read(tb_ev rd);
-      int lo_sum, hi_sum;
+      int lo_sum, hi_sum, seen_by, may_see;
       lo_sum = 0;
       hi_sum = 0;
+      seen_by = rd.exact ? rd.cycle - 1 : rd.cycle - 3;
+      may_see = rd.exact ? rd.cycle - 1 : rd.cycle + 3;
       foreach (cnt[rd.index][n]) begin
         cnt_ev_t ev = cnt[rd.index][n];
-        if (!ev.maybe && ev.hi <= rd.cycle - 3) lo_sum += ev.amount;
-        if (ev.lo <= rd.cycle + 3) hi_sum += ev.amount;
+        if (!ev.maybe && ev.hi <= seen_by) lo_sum += ev.amount;
+        if (ev.lo <= may_see) hi_sum += ev.amount;
       end
       stat_counter_reads++;
       if (lo_sum != hi_sum) stat_racy_reads++;
@@ -248,6 +253,8 @@ package mfh_top_tb_model_pkg;
     longint unsigned last_w, last_c, last_f, last_p, last_s;
     int align_end;  // last cycle of an alignment
     int stop_at;  // abandon cycle of a cleared ENABLE
+    int skip_step;  // step cycle whose skipped symbols are still to be counted
+    int skip_count;
     tb_sym syms[$];
     tb_sym playing;
     int last_play_end;
@@ -334,6 +341,8 @@ package mfh_top_tb_model_pkg;
       running   = 0;
       stop_at   = NEVER;
       align_end = -NEVER;
+      skip_step = -NEVER;
+      skip_count = 0;
       rows.delete();
       ul_recent.delete();
       syms.delete();
@@ -389,11 +398,14 @@ package mfh_top_tb_model_pkg;
       running = 1;
       align_end = last;
       if (count_skipped) begin
-        // symbols whose window opens inside the hold-off are counted
+        // symbols whose window opens inside the hold-off are counted at the
+        // end of the alignment, unless a new alignment starts before that
         longint unsigned q;
         int i;
         q = q0;
         i = int'(i0);
+        skip_step = c;
+        skip_count = 0;
         forever begin
           tb_sym s;
           if (i == 0) begin
@@ -404,10 +416,32 @@ package mfh_top_tb_model_pkg;
           s = new(q, i, active);
           if (s.w_ns < t_a) break;
           stat_holdoff++;
+          skip_count++;
           hit("symbol_skipped_in_holdoff");
-          count(C_ABANDONED, c, cycle_estimate(c, s.w_ns) + COUNT_SLACK);
         end
       end
+    endfunction
+
+    // Skipped symbols of a step are events of A + 255, six to a cycle, and a
+    // counter takes an event of cycle x at the end of x + 1. A step up to
+    // A + 256, or an enable written up to A + 253, drops them first.
+    function void settle_skipped(int c);
+      if (skip_count == 0 || c <= skip_step + ALIGN_CYCLES) return;
+      for (int j = 0; j < skip_count; j += 6) begin
+        int x;
+        x = skip_step + ALIGN_CYCLES - 1 + j / 6;
+        count(C_ABANDONED, x + 1, x + 1, (skip_count - j > 6) ? 6 : skip_count - j);
+      end
+      if (skip_count > 6) hit("skipped_over_six");
+      skip_count = 0;
+    endfunction
+
+    function void drop_skipped(int c, string why);
+      if (skip_count == 0) return;
+      hit($sformatf("skipped_dropped_by_%s", why));
+      $display("%s INFO cycle %0d: %0d skipped symbols of the step in cycle %0d dropped by %s",
+               name, c, skip_count, skip_step, why);
+      skip_count = 0;
     endfunction
 
     // Moves the generator to the next slot, 0 while a commit is unresolved
@@ -596,9 +630,11 @@ package mfh_top_tb_model_pkg;
       end
     endfunction
 
-    function void abandon(tb_sym s, int c);
+    // A step or a stop abandons as events of A - 2, counted at the end of A - 1
+    function void abandon(tb_sym s, int c, bit by_step_or_stop = 0);
       s.abandoned = 1;
-      count(C_ABANDONED, c, c + COUNT_SLACK);
+      if (by_step_or_stop) count(C_ABANDONED, c - 1, c - 1);
+      else count(C_ABANDONED, c, c + COUNT_SLACK);
       if (s.has_slot && !s.done) begin
         if (!s.prefetched) slot_leaves(s, c);
         release_slot(s, c);
@@ -611,7 +647,7 @@ package mfh_top_tb_model_pkg;
         tb_sym s = syms[n];
         if (!s.opened) continue;
         if (s.abandoned || s.done || !s.has_slot) continue;
-        abandon(s, c);
+        abandon(s, c, 1);
       end
       syms.delete();
       playing = null;
@@ -959,6 +995,7 @@ package mfh_top_tb_model_pkg;
           // The bench stamps an enable with its APB access cycle and a stop with
           // the cycle after it.
           EV_ENABLE: begin
+            if (!running && ev.cycle <= skip_step + ALIGN_CYCLES - 3) drop_skipped(c, "enable");
             if (!running) align(c, block_time(ev.cycle + 1), ev.cycle + 1 + ALIGN_CYCLES, 0);
           end
           EV_DISABLE: begin
@@ -971,6 +1008,8 @@ package mfh_top_tb_model_pkg;
             format_hi   = int'(ev.index);
           end
           EV_ACTIVE: begin
+            if (!running && skip_count > 0 && ev.cycle < skip_step + ALIGN_CYCLES - 1)
+              undecided(c, "a set becomes active while stopped in the skip window of a step");
             active  = ev.cfg;
             gen_cfg = ev.cfg;
           end
@@ -995,6 +1034,7 @@ package mfh_top_tb_model_pkg;
       end
       now_ns = block_time(c);
       step   = (c - int'(TIME_LATENCY) >= reset_release) && step_cycle(c);
+      settle_skipped(c);
       if (!stage_a_done) begin
         bench_events(c);
         stage_a_done = 1;
@@ -1004,14 +1044,17 @@ package mfh_top_tb_model_pkg;
 
       settle_outcomes(c);
       if (step || c == stop_at) begin
-        bit was_running;
+        bit was_running, was_stopping;
         tb_sym was_playing;
         was_running = running;
         was_playing = playing;
-        if (step) count(C_TIME_STEPS, c - 8, c + COUNT_SLACK);
+        was_stopping = (c == stop_at);
+        // TIME_STEPS takes a step as an event of A - 1
+        if (step) count(C_TIME_STEPS, c, c);
+        if (step && was_running) drop_skipped(c, "step");
         if (c == stop_at) begin
           stop_at = NEVER;
-          if (step) undecided(c, "time step in the abandon cycle of a cleared ENABLE");
+          if (step && was_running) hit("step_in_stop_abandon_cycle");
         end
         if (was_running) begin
           if (was_playing != null && !step) hit("playout_stopped_by_enable");
@@ -1023,8 +1066,10 @@ package mfh_top_tb_model_pkg;
           end
           abandon_all(c);
           if (was_playing != null) was_playing.abandoned = 1;
+          // a step in the abandon cycle of a stop is acted on, and the
+          // schedule then stays stopped
           if (step) align(c, now_ns, c + ALIGN_CYCLES - 1, 1);
-          else running = 0;
+          if (!step || was_stopping) running = 0;
         end else begin
           compare_beat(c, r, 0, 0, 0, 0, 0, '0);
         end

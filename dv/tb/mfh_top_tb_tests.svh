@@ -448,7 +448,7 @@ task t_step_receive();
   longint unsigned t_new;
   logic [31:0] v;
   c = small_cfg(64, 2);
-  c.w[W_RX_EARLY] = 1600;
+  c.w[W_RX_EARLY] = 1560;
   bring_up(c);
   s = sym(enable_q, enable_i);
   run_symbols(s, 3);
@@ -487,7 +487,7 @@ task t_step_playout();
   tb_sym s, n2;
   int cs;
   c = small_cfg(64, 2);
-  c.w[W_RX_EARLY] = 1600;
+  c.w[W_RX_EARLY] = 1560;
   bring_up(c);
   s = sym(enable_q, enable_i);
   run_symbols(s, 2);
@@ -567,44 +567,113 @@ task t_stalled_packet_reuse();
   expect_counter(C_DL_UNDERRUN, 2);
 endtask
 
-// Prefetch on the cycle of the previous symbol's last beat, and one cycle after it
+// The 152-PRB set of the play-out tests, on the limit of rule 11 with its
+// lead of 288 ns
+function tb_cfg long_cfg();
+  tb_cfg c;
+  c = small_cfg(152, 1);
+  c.set_even(6000);
+  c.w[W_PREFETCH_LEAD] = 288;
+  c.w[W_RX_LATE] = 800;
+  c.w[W_RX_EARLY] = 1800;
+  return c;
+endfunction
+
+// The 8-PRB set whose first symbol after a changeover from the long set at
+// slot q has its prefetch offset cycles after the last long beat, or null
+function tb_cfg short_cfg_at(tb_cfg c_long, longint unsigned q, int offset);
+  for (int lead = 280; lead <= 330; lead++) begin
+    tb_cfg g;
+    tb_sym n0, n1;
+    g = c_long.copy();
+    g.set_carrier(8, 1);
+    g.w[W_PREFETCH_LEAD] = 32'(lead);
+    n0 = sym(q - 1, 13, c_long);
+    n1 = sym(q, 0, g);
+    if (cycle_at(n1.f_ns) == cycle_at(n0.p_ns) + int'(c_long.k_res()) - 1 + offset &&
+        g.check_code(c_long) == 0)
+      return g;
+  end
+  return null;
+endfunction
+
+// Changeovers from 152-PRB to 8-PRB symbols. The lead of the short set puts
+// the prefetch of its first symbol one cycle before the last beat of the long
+// symbol ahead of it, on that beat, and one cycle after it. The play-out rule
+// abandons the short symbol in the first two cases and plays it in the third.
 task t_prefetch_on_last_beat();
-  tb_cfg c_long, c_guard, c_fits;
-  tb_sym s;
-  c_long = small_cfg(152, 1);
-  c_long.set_even(6000);
-  c_long.w[W_PREFETCH_LEAD] = 300;
-  c_long.w[W_RX_LATE] = 800;
-  c_long.w[W_RX_EARLY] = 1800;
-  c_guard = c_long.copy();
-  c_guard.set_carrier(8, 1);
-  c_guard.w[W_PREFETCH_LEAD] = 304;
-  c_fits = c_long.copy();
-  c_fits.set_carrier(8, 1);
-  bring_up(c_long);
-  s = sym(enable_q, enable_i);
-  traffic_stop = 0;
-  traffic_gap = 0;
-  traffic_desc_mask = 16'h0001;
-  traffic_data_mask = 16'h0001;
-  fork
-    traffic_loop(s, cycle_at(s.w_ns) + 7 * 26880);
-    begin
-      wait_cycles(3000);
-      traffic_safe = c_guard;
-      commit_ok(c_guard);
-      wait_cycles(28000);
-      traffic_safe = c_guard;
-      commit_ok(c_long);
-      wait_cycles(28000);
-      traffic_safe = c_fits;
-      commit_ok(c_fits);
-    end
-  join
-  traffic_safe = null;
-  wait_cycles(2000);
-  read_counters();
+  tb_cfg c_long, c_short;
+  tb_sym n0, n1;
+  int k, cp, lb, pn, end_cycle;
+  int abandoned, played, missing;
+  bit plays;
+  logic [31:0] v;
+  string probe;
+  c_long = long_cfg();
+  k = int'(c_long.k_res());
+  timeline_start(vif.cyc + 2, 64'd1_000_000_000);
+  apply_reset();
+  wait_ready();
+  commit_ok(c_long);
+  enable_schedule();
   expect_rules = 3'b001;
+
+  for (int offset = -1; offset <= 1; offset++) begin
+    plays = (offset > 0);
+    if (offset > -1) commit_ok(c_long);
+    c_short = short_cfg_at(c_long, enable_q + 8, offset);
+    if (c_short == null) begin
+      bench_error($sformatf("no prefetch lead puts the prefetch %0d cycles after the last beat",
+                            offset));
+      return;
+    end
+    commit_ok(c_short);
+    n0 = sym(last_applied_slot - 1, 13, c_long);
+    n1 = sym(last_applied_slot, 0, c_short);
+    cp = cycle_at(n0.p_ns);
+    lb = cp + k - 1;
+    pn = cycle_at(n1.p_ns);
+    probe = $sformatf("prefetch at the last beat %s%0d", offset < 0 ? "- " : "+ ",
+                      offset < 0 ? -offset : offset);
+    if (cycle_at(n0.w_ns) < vif.cyc + 8)
+      bench_error($sformatf("%s: new set applies from slot %0d, too early", probe,
+                            last_applied_slot));
+    if (cycle_at(n1.f_ns) != lb + offset)
+      bench_error($sformatf("%s: prefetch of symbol %0d in cycle %0d, last beat in %0d", probe,
+                            n1.label, cycle_at(n1.f_ns), lb));
+    $display("INFO %s %s: symbol %0d plays from cycle %0d to %0d, symbol %0d prefetch lead %0d",
+             test_name, probe, n0.label, cp, lb, n1.label, c_short.lead());
+
+    // data for the long symbol, a section without data for the short one
+    wait_cycle(cycle_at(n0.w_ns) - 4);
+    send_symbol(n0);
+    send(cplane(2, 0, n1.label, 1, 0, 8, next_seq(2, 0)), cycle_at(n1.w_ns) + 1);
+    end_cycle = pn + 96 + 40;
+    fork
+      watch_precoder(cp - 4, end_cycle);
+      begin
+        wait_cycle(cp + 100);
+        reg_read(A_COUNTER + 4 * C_ABANDONED, v);
+        abandoned = int'(v);
+        reg_read(A_COUNTER + 4 * C_DL_PLAYED, v);
+        played = int'(v);
+        reg_read(A_COUNTER + 4 * C_DL_MISSING, v);
+        missing = int'(v);
+      end
+    join
+
+    // the long symbol whole, the short one whole or not at all
+    for (int c = cp - 4; c <= end_cycle; c++) begin
+      if (c >= cp && c <= lb) expect_precoder(probe, c, 1, c == cp, c == lb, 0, n0.label);
+      else if (plays && c >= pn && c < pn + 96)
+        expect_precoder(probe, c, 1, c == pn, c == pn + 95, 0, n1.label);
+      else expect_precoder(probe, c, 0, 0, 0, 0, 0);
+    end
+    expect_counter(C_ABANDONED, abandoned + (plays ? 0 : 1));
+    expect_counter(C_DL_PLAYED, played + 1 + (plays ? 1 : 0));
+    expect_counter(C_DL_MISSING, missing + (plays ? 1 : 0));
+    read_counters();
+  end
 endtask
 
 // Start above 2^62 ns and run across a symbol-number wrap
@@ -1023,19 +1092,17 @@ task t_cplane_padding();
   expect_counter(C_RX_ACCEPT_C, 15);
 endtask
 
-// Play-outs back to back at the tightest spacing the check allows
+// Play-outs back to back at the tightest spacing rule 11 allows, every first
+// beat on its instant
 task t_back_to_back();
   tb_cfg c, outside;
   tb_sym s;
   int code;
   longint unsigned slot;
-  c = small_cfg(152, 2);
-  c.set_even(6000);
-  c.w[W_PREFETCH_LEAD] = 300;
-  c.w[W_RX_LATE] = 800;
-  c.w[W_RX_EARLY] = 1800;
+  c = long_cfg();
+  c.set_carrier(152, 2);
   outside = c.copy();
-  outside.w[W_PREFETCH_LEAD] = 301;
+  outside.w[W_PREFETCH_LEAD] = 289;
   timeline_start(vif.cyc + 2, 64'd6_000_000_000);
   apply_reset();
   wait_ready();
@@ -1049,6 +1116,10 @@ task t_back_to_back();
   run_symbols(s, 30, 0, 16'h0001);
   wait_played(s);
   read_counters();
+  expect_counter(C_ABANDONED, 0);
+  if (first_exact_pass < 30 || first_exact_fail != 0)
+    bench_error($sformatf("first beats on their instant %0d, missed %0d", first_exact_pass,
+                          first_exact_fail));
 endtask
 
 // A committed slot-period change, symbol numbers follow floor(T / period)
@@ -1722,11 +1793,7 @@ task t_abandon_at_refusal();
   int abandoned, played, missing;
   logic [31:0] v;
   string probe;
-  c_long = small_cfg(152, 1);
-  c_long.set_even(6000);
-  c_long.w[W_PREFETCH_LEAD] = 300;
-  c_long.w[W_RX_LATE] = 800;
-  c_long.w[W_RX_EARLY] = 1800;
+  c_long = long_cfg();
   k = int'(c_long.k_res());
   timeline_start(vif.cyc + 2, 64'd1_000_000_000);
   apply_reset();
@@ -2003,42 +2070,195 @@ task t_align_abandon(bit by_step, int gap);
   end
 endtask
 
-// A time step whose skip window holds three symbols, and ENABLE cleared with
-// its access phase in the step cycle A, so the stop abandons in A + 2 inside
-// the step's alignment. The skipped symbols still count in ABANDONED, which
-// is read once every skipped window has passed.
-task t_step_then_stop();
+// EXACT COUNTER READS
+// Events of a counter with their event cycles, and APB transfers placed on
+// exact access cycles. A counter takes an event of cycle x at the end of
+// x + 1, so a read in x + 2 is the first to see it.
+int ev_cycle[$];
+int ev_amount[$];
+int xfer_cycle[$];
+bit xfer_write[$];
+int unsigned xfer_addr[$];
+logic [31:0] xfer_data[$];
+
+function void event_at(int x, int amount);
+  ev_cycle.push_back(x);
+  ev_amount.push_back(amount);
+endfunction
+
+function void xfer_at(int r, bit write, int unsigned addr, logic [31:0] data);
+  int n;
+  n = 0;
+  while (n < xfer_cycle.size() && xfer_cycle[n] < r) n++;
+  xfer_cycle.insert(n, r);
+  xfer_write.insert(n, write);
+  xfer_addr.insert(n, addr);
+  xfer_data.insert(n, data);
+endfunction
+
+// Count of events seen by a read in cycle r, from base on
+function int seen_at(int r, int base);
+  int total;
+  total = base;
+  foreach (ev_cycle[n]) if (ev_cycle[n] + 2 <= r) total += ev_amount[n];
+  return total;
+endfunction
+
+// Runs the transfers in order of their access cycles. A read closer than two
+// cycles to the transfer before it, or to a write after it, is left out. Each
+// read of idx is checked against seen_at() and by the model.
+task run_xfers(int unsigned idx, int base, string probe);
+  int last_r;
+  last_r = -NEVER;
+  for (int n = 0; n < xfer_cycle.size(); n++) begin
+    int r;
+    logic [31:0] v;
+    r = xfer_cycle[n];
+    if (!xfer_write[n]) begin
+      bit clash;
+      clash = (r < last_r + 2);
+      for (int j = n + 1; j < xfer_cycle.size(); j++)
+      if (xfer_write[j] && xfer_cycle[j] < r + 2) clash = 1;
+      if (clash) continue;
+    end
+    if (xfer_write[n]) begin
+      if (r < last_r + 2) bench_error($sformatf("%s: write in cycle %0d overlaps", probe, r));
+      write_at(xfer_addr[n], xfer_data[n], r);
+    end else begin
+      read_counter_at(idx, r, v);
+      if (int'(v) != seen_at(r, base))
+        bench_error($sformatf("%s: %s reads %0d in cycle %0d, the test expects %0d", probe,
+                              counter_name(idx), v, r, seen_at(r, base)));
+    end
+    last_r = r;
+  end
+  xfer_cycle.delete();
+  xfer_write.delete();
+  xfer_addr.delete();
+  xfer_data.delete();
+endtask
+
+// CTRL write with its access phase in exactly cycle r
+task write_at(int unsigned addr, logic [31:0] data, int r);
+  wait_cycle(r - 1);
+  vif.psel_i = 1;
+  vif.penable_i = 0;
+  vif.pwrite_i = 1;
+  vif.paddr_i = APB_AW'(addr);
+  vif.pwdata_i = data;
+  vif.pstrb_i = 4'hF;
+  vif.pprot_i = 3'b000;
+  @(negedge vif.clk);
+  vif.penable_i = 1;
+  if (vif.cyc != r) bench_error($sformatf("write in cycle %0d, meant for %0d", vif.cyc, r));
+  @(negedge vif.clk);
+  if (apb_err_seen !== 1'b0 || apb_ready_seen !== 1'b1) bench_error("write not taken cleanly");
+  vif.psel_i = 0;
+  vif.penable_i = 0;
+  vif.pwrite_i = 0;
+  if (addr == A_CTRL) begin
+    if (data[0]) note_enable(r);
+    else note_disable(r);
+  end
+endtask
+
+// Symbols whose window opens in [t_ns, t_ns + 11,000 ns), which a step to
+// t_ns skips
+function int skipped_from(longint unsigned t_ns);
+  longint unsigned q0;
+  int n;
+  q0 = (t_ns + cfg_active.pa() + cfg_active.rx_early()) / cfg_active.period();
+  n  = 0;
+  for (longint unsigned q = (q0 > 0 ? q0 - 1 : 0); q <= q0 + 1; q++)
+  for (int i = 0; i < 14; i++) begin
+    tb_sym x;
+    x = sym(q, i);
+    if (x.w_ns >= t_ns && x.w_ns < t_ns + HOLDOFF_NS) n++;
+  end
+  return n;
+endfunction
+
+// A time step in cycle A whose skip window holds three symbols, followed by
+// ENABLE cleared with its access phase in A + later (by_step 0), or by a
+// second step in A + later whose skip window holds two (by_step 1).
+// ABANDONED is read around each event cycle of the table of a step and a
+// stop: the step's abandons in A - 2, the stop's in its abandon cycle less
+// two, the skipped symbols in A + 255. A second step up to A + 256 drops the
+// first one's skipped symbols. Probes alternate the reads between x + 1 and
+// x + 3 and between x and x + 2 around each event cycle x.
+task t_step_then_stop(bit by_step, int later);
   tb_cfg c;
-  tb_sym s, k, x;
-  int a, held;
+  tb_sym s, k, m, x;
+  int a, b, held, skipped, skipped_second, a_stop;
+  longint unsigned t_new, t_second;
   c = small_cfg(4, 2);
   c.set_even(4000);
   c.w[W_RX_EARLY] = 1400;
   bring_up(c);
   s = sym(enable_q, enable_i);
-  for (int n = 0; n < 3; n++) begin
+  for (int n = 0; n < 4; n++) begin
+    int phase;
+    string probe;
+    phase = n % 2;
     run_symbols(s, 3);
     wr(A_COUNTER + 4 * C_ABANDONED, 0);
     wr(A_COUNTER + 4 * C_TIME_STEPS, 0);
-    a = vif.cyc + 100 + 400 * n;
+    a = vif.cyc + 100 + 400 * (n / 2);
     // symbols holding a DL slot in A - 1: window open, last beat not yet left
     held = 0;
     x = sym(s.q > 0 ? s.q - 1 : 0, s.i);
-    for (int m = 0; m < 20; m++) begin
+    for (int j = 0; j < 20; j++) begin
       if (cycle_at(x.w_ns) <= a - 1 && cycle_at(x.p_ns) + int'(c.k_res()) - 1 >= a) held++;
       x = sym_after(x);
     end
     k = sym(s.q + 4, 2);
-    timeline_step(a - int'(TIME_LATENCY), k.w_ns - 500);
-    stop_schedule_at(a + 2);
-    $display("INFO %s probe %0d: step cycle %0d, stop abandon cycle %0d, %0d symbols held a slot",
-             test_name, n, a, a + 2, held);
+    t_new = k.w_ns - 500;
+    skipped = skipped_from(t_new);
+    if (skipped != 3) bench_error($sformatf("step skip window holds %0d symbols", skipped));
+    timeline_step(a - int'(TIME_LATENCY), t_new);
+    event_at(a - 2, held);
+    b = a + later;
+    skipped_second = 0;
+    if (by_step) begin
+      m = sym(k.q + 10, 5);
+      t_second = m.w_ns - 3500;
+      skipped_second = skipped_from(t_second);
+      if (skipped_second != 2)
+        bench_error($sformatf("second skip window holds %0d symbols", skipped_second));
+      timeline_step(b - int'(TIME_LATENCY), t_second);
+      event_at(b - 2, 0);
+      if (b > a + int'(ALIGN_CYCLES)) event_at(a + int'(ALIGN_CYCLES) - 1, skipped);
+      event_at(b + int'(ALIGN_CYCLES) - 1, skipped_second);
+      a_stop = NEVER;
+    end else begin
+      a_stop = b + 2;
+      event_at(a_stop - 2, 0);
+      event_at(a + int'(ALIGN_CYCLES) - 1, skipped);
+      xfer_at(b, 1, A_CTRL, 0);
+    end
+    foreach (ev_cycle[e]) begin
+      xfer_at(ev_cycle[e] + 1 - phase, 0, 0, 0);
+      xfer_at(ev_cycle[e] + 3 - phase, 0, 0, 0);
+    end
+    probe = $sformatf("probe %0d", n);
+    $display("INFO %s %s: step cycle %0d, %s in %0d, %0d symbols held a slot, %0d and %0d skipped",
+             test_name, probe, a, by_step ? "second step" : "stop written", b, held, skipped,
+             skipped_second);
+    run_xfers(C_ABANDONED, 0, probe);
+    ev_cycle.delete();
+    ev_amount.delete();
     wait_cycles(5000);
-    expect_counter(C_ABANDONED, held + 3);
-    expect_counter(C_TIME_STEPS, 1);
+    expect_counter(C_ABANDONED, held + (by_step && later <= int'(ALIGN_CYCLES) ? 0 : skipped) +
+                   skipped_second);
+    expect_counter(C_TIME_STEPS, by_step ? 2 : 1);
     read_counters();
-    enable_schedule();
-    s = sym(enable_q, enable_i);
+    if (by_step) begin
+      s = sym(m.q, m.i + 2);
+      while (cycle_at(s.w_ns) < vif.cyc + 20) s = sym_after(s);
+    end else begin
+      enable_schedule();
+      s = sym(enable_q, enable_i);
+    end
   end
   run_symbols(s, 3);
   wait_played(sym_before(s));
@@ -2427,7 +2647,11 @@ task run_test(string name);
     "top_align_stop_100": t_align_abandon(0, 100);
     "top_align_stop_256": t_align_abandon(0, 256);
     "top_align_stop_257": t_align_abandon(0, 257);
-    "top_step_then_stop": t_step_then_stop();
+    "top_step_then_stop": t_step_then_stop(0, 0);
+    "top_step_then_stop_100": t_step_then_stop(0, 100);
+    "top_step_then_stop_254": t_step_then_stop(0, 254);
+    "top_step_then_step_150": t_step_then_stop(1, 150);
+    "top_step_then_step_300": t_step_then_stop(1, 300);
     "top_check_rate_code11": t_check_rate_code11();
     "top_check_rate_inside_1000ppm": t_check_rate_inside(1000);
     "top_check_rate_inside_1953ppm": t_check_rate_inside(1953);
