@@ -339,6 +339,16 @@ counterexamples.
        and ``DL_MISSING``, which must count the short symbol's section
        without data only when it plays.
      - A9, B5, ``dl_prefetch_on_last_beat``
+   * - ``top_prefetch_on_last_beat_fast``
+     - The long set of ``top_prefetch_on_last_beat`` alone with PTP time
+       2,400 ppm fast, beyond the 1,953 ppm that the check protects, and
+       traffic on 28 symbols. The phase of block time puts each prefetch on
+       the last beat of the play-out before it or one cycle after. The test
+       works out from the cycles of the instants which symbols the play-out
+       rule abandons (11 of 29, each on a last beat, and 6 prefetches one
+       cycle after one) and expects exactly that many in ``ABANDONED``. The
+       model checks every beat and first-beat cycle.
+     - A9, play-out rule within one set
    * - ``top_step_pending_commit``
      - A time step while a committed set waits for its slot boundary. The
        set must apply at the first boundary after the new alignment.
@@ -788,10 +798,7 @@ counterexamples.
        symbol. The schedule must come back through the step's alignment:
        the next two symbols play, ``ABANDONED`` counts the symbols of the
        skip window, ``TIME_STEPS`` the steps, and no RTL assertion fires.
-       On this RTL ``_2`` and ``_3`` stop on the timebase assertion
-       ``EventNotLate`` at ``w + 89``, ``_8``, ``_32`` and ``_64`` on
-       the divider assertion ``DivIdleCount`` right after the step,
-       and ``_258`` on ``AlignedWithinHold``. The others pass.
+       All pass.
      - time step during an alignment
    * - ``top_align_stop_2`` to ``_257``
      - An enable in cycle ``w`` and ``ENABLE`` cleared with its access phase
@@ -799,8 +806,7 @@ counterexamples.
        back on APB. Three probes each, enabled again at once, after 400
        cycles and after the clear. The next two symbols must play, nothing
        counts in ``ABANDONED`` or ``TIME_STEPS``, and no RTL assertion fires.
-       On this RTL ``_8``, ``_32`` and ``_64`` stop on ``DivIdleCount``
-       right after the abandon. The others pass.
+       All pass.
      - stop during an alignment
    * - ``top_step_then_stop``, ``_100``, ``_254``
      - 2 layers by 4 PRBs, symbols 4,000 ns apart, running. A time step to
@@ -837,15 +843,14 @@ counterexamples.
        pairs of 275-PRB symbols 10,383 and 10,382 ns apart, and
        ``UL_TX_OPEN`` 9,536 and 9,537 ns. Each outside set must be refused
        with its code and each inside set pass.
-       Fails on this RTL: every outside set passes.
+       Passes.
      - check against the rate of PTP time
    * - ``top_check_rate_code11``
      - PTP time 100 ppm fast, 8 layers by 275 PRBs, ``PREFETCH_LEAD``
        50 ns, symbols in pairs 10,363 ns apart. The set must be refused with
        code 11. Then 28 symbols of the set with pairs 10,383 ns apart, with
        full DL traffic, must all play (``ABANDONED`` 0).
-       Fails on this RTL: the set passes, and 3 of the 28 symbols are
-       abandoned by the play-out rule.
+       Passes.
      - check against the rate of PTP time
    * - ``top_check_rate_inside_1000ppm``, ``_1953ppm``
      - The pairs 10,383 ns apart, just inside rule 11, with PTP time 1,000
@@ -866,8 +871,7 @@ counterexamples.
        They must be accepted and played. A 2-PRB packet with two empty beats
        (192 bytes) and DL and UL header-only frames with an empty second
        beat (64 bytes, not one beat of 32 to 60) are malformed.
-       Fails on this RTL: the 8 packets with one empty beat count in
-       ``RX_MALFORMED``.
+       Passes.
      - frame length
    * - ``top64_carrier_limit``
      - Layout build (``make test-top-64``, ``MAX_PRB_P = 64``). ``STATUS.READY``
@@ -875,16 +879,14 @@ counterexamples.
        cycles after, ``CARRIER`` and its active copy 16 layers by 64 PRBs
        after reset, 65, 275 and 0 PRBs refused with code 2 and the active
        set kept, 8 layers by 64 PRBs passed.
-       Fails on this RTL: ``CARRIER`` resets to 275 PRBs, and 65 and 275
-       PRBs pass.
+       Passes.
      - 64-PRB build
    * - ``top64_full_traffic``
      - Layout build. Full DL traffic at 16 layers by 64 PRBs, symbols
        6,000 ns apart, with sets of 65 and then 275 PRBs committed under it.
        Both must be refused with code 2, the active set kept, and every RE
        of every symbol played as written.
-       Fails on this RTL: 65 PRBs pass, and the next symbols play zero
-       from RE 768.
+       Passes.
      - 64-PRB build
    * - ``top64_clear_time``
      - Layout build. 16 layers by 64 PRBs, symbols 4,800 ns apart,
@@ -892,8 +894,7 @@ counterexamples.
        clear, so every third window opens 3 cycles after the 16-cycle margin
        past the clear of its slot. 20 symbols with full traffic must get
        their slots and play.
-       Fails on this RTL: the set is refused with code 8, and the
-       275-PRB reset carrier stays active.
+       Passes.
      - 64-PRB build, DL clear time
 
 Concurrent requests

@@ -676,6 +676,58 @@ task t_prefetch_on_last_beat();
   end
 endtask
 
+// The long set on the limit of rule 11 with PTP time ppm fast, beyond the
+// check's margin, so that the prefetch of a symbol falls on the last beat of
+// the one before it or one cycle after, as the phase of block time decides.
+// The test works out each symbol's fate from the cycles of its instants.
+task t_prefetch_fast(int ppm);
+  tb_cfg c;
+  tb_sym s, n, last;
+  int k, last_end, cf, on_beat, after_beat, refused, played, v0;
+  logic [31:0] v;
+  c = long_cfg();
+  k = int'(c.k_res());
+  bring_up_rate(c, ppm);
+  expect_rules = 3'b001;
+  s = sym(enable_q, enable_i);
+  reg_read(A_COUNTER + 4 * C_ABANDONED, v);
+  v0 = int'(v);
+
+  // symbols whose prefetch comes at or before the previous play-out's last
+  // beat, up to the one after the last with traffic, whose prefetch comes
+  // before the final read
+  last_end = -NEVER;
+  on_beat = 0;
+  after_beat = 0;
+  refused = 0;
+  played = 0;
+  n = s;
+  for (int j = 0; j < 29; j++) begin
+    cf = cycle_at(n.f_ns);
+    if (cf == last_end) on_beat++;
+    if (cf == last_end + 1) after_beat++;
+    if (cf <= last_end) refused++;
+    else begin
+      played++;
+      last_end = cycle_at(n.p_ns) + k - 1;
+    end
+    n = sym_after(n);
+  end
+  $display("INFO %s %0d ppm: %0d of 29 symbols refused, %0d prefetches on a last beat, %0d one after",
+           test_name, ppm, refused, on_beat, after_beat);
+  if (on_beat == 0 || after_beat == 0)
+    bench_error("the prefetches do not fall both on and one cycle after a last beat");
+  for (int j = 0; j < 28; j++) begin
+    last = s;
+    run_symbols(s, 1, 0, 16'h0001);
+  end
+  wait_played(last);
+  if (vif.cyc < cf + 30 || vif.cyc > cycle_at(n.f_ns) - 30)
+    bench_error("the final read is not clear of the prefetches");
+  expect_counter(C_ABANDONED, v0 + refused);
+  read_counters();
+endtask
+
 // Start above 2^62 ns and run across a symbol-number wrap
 task t_wrap_high_time();
   tb_cfg c;
@@ -2615,6 +2667,7 @@ task run_test(string name);
     "top_full_carrier": t_full_carrier();
     "top_stalled_packet_reuse": t_stalled_packet_reuse();
     "top_prefetch_on_last_beat": t_prefetch_on_last_beat();
+    "top_prefetch_on_last_beat_fast": t_prefetch_fast(2400);
     "top_descriptor_burst": t_descriptor_burst();
     "top_step_pending_commit": t_step_pending_commit();
     "top_ctrl_enable_commit": t_ctrl_enable_commit();

@@ -304,22 +304,6 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   three symbols 550 ns apart with 64 one-PRB packets each overrun, although
   the set passes check 10 (`top_ul_short_back_to_back`,
   `top_ul_short_symbol_change`, `top_ul_short_no_loss`).
-- A time step or a cleared `CTRL.ENABLE` 6 to 64 cycles after an enable, a
-  step 2 or 3 cycles after it, or a step in the first cycle after the
-  alignment stops the run on an RTL assertion (`top_align_step_*`,
-  `top_align_stop_*`). `CTRL.ENABLE` cleared in the cycle of a step drops
-  the step's skipped symbols from `ABANDONED` (`top_step_then_stop`).
-- The configuration check counts a cycle as 3.125 ns, without the margin
-  for PTP time up to 1,953 ppm faster than `clk_i` that rules 6, 8, 10, 11
-  and 13 need (`top_check_rate_limits`, `top_check_rate_code11`). The sets of
-  `top_back_to_back`, `top_prefetch_on_last_beat`, `top_abandon_at_refusal`
-  (rule 11) and `top_step_receive`, `top_step_playout` (rule 8) lie between
-  the two limits and must move inside the margin.
-- At `MAX_PRB_P = 64` the check passes carriers of 65 to 275 PRBs, which
-  then play zero from RE 768, `CARRIER` resets to 275 PRBs, and rule 8 does
-  not use the build's 768-cycle clear (`make test-top-64`).
-- A DL U-plane frame of the right length whose last beat has
-  `s_axis_tkeep_i` zero is counted malformed (`top_uplane_empty_last_beat`).
 - The drain rule of the configuration check (code 10) counts one section per
   stream covering its PRBs once, because descriptors arrive at run time and
   the check sees only the registers. Every further section of a stream adds
