@@ -896,6 +896,17 @@ counterexamples.
        their slots and play.
        Passes.
      - 64-PRB build, DL clear time
+   * - ``top64_step_skip_many``
+     - Layout build. One layer by one PRB, symbols 1,000 ns apart with
+       ``RX_EARLY`` 400 ns, which rule 8 passes only with the 768-cycle
+       clear. A time step to 500 ns before a window open skips eleven
+       symbols, which must count as six events of ``A + 255`` and five of
+       ``A + 256``. ``ABANDONED`` is read on exact cycles around ``A - 2``
+       and both skip cycles, in ``x + 1`` and ``x + 3`` in the first probe
+       and in ``x`` and ``x + 2`` in the second, so the reads in ``A + 256``,
+       ``A + 257`` and ``A + 258`` must see none, six and all eleven.
+       Passes.
+     - time step, more than six skipped symbols
 
 Concurrent requests
 -------------------

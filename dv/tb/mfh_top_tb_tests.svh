@@ -2178,6 +2178,7 @@ task run_xfers(int unsigned idx, int base, string probe);
       write_at(xfer_addr[n], xfer_data[n], r);
     end else begin
       read_counter_at(idx, r, v);
+      $display("INFO %s %s: %s reads %0d in cycle %0d", test_name, probe, counter_name(idx), v, r);
       if (int'(v) != seen_at(r, base))
         bench_error($sformatf("%s: %s reads %0d in cycle %0d, the test expects %0d", probe,
                               counter_name(idx), v, r, seen_at(r, base)));
@@ -2626,6 +2627,63 @@ task t64_clear_time();
   read_counters();
 endtask
 
+// Layout build. One-PRB symbols 1,000 ns apart, which rule 8 allows only
+// with the 768-cycle clear, so a time step to 500 ns before a window open
+// skips eleven symbols. They count as six events of A + 255 and five of
+// A + 256, read on exact cycles around both in two probes.
+task t64_step_skip_many();
+  tb_cfg c;
+  tb_sym s, k, x;
+  int a, held, skipped;
+  longint unsigned t_new;
+  c = small_cfg(1, 1);
+  c.set_even(1000);
+  c.w[W_MTU] = 66;
+  c.w[W_PLAYOUT_ADVANCE] = 500;
+  c.w[W_RX_EARLY] = 400;
+  c.w[W_RX_LATE] = 300;
+  for (int l = 0; l < 16; l++) c.w[W_UL_DEADLINE+l] = 1000;
+  bring_up_64(c);
+  s = sym(enable_q, enable_i);
+  for (int n = 0; n < 2; n++) begin
+    run_symbols(s, 4);
+    wr(A_COUNTER + 4 * C_ABANDONED, 0);
+    a = vif.cyc + 100;
+    held = 0;
+    x = sym(s.q, s.i);
+    for (int j = 0; j < 8; j++) x = sym_before(x);
+    for (int j = 0; j < 30; j++) begin
+      if (cycle_at(x.w_ns) <= a - 1 && cycle_at(x.p_ns) + int'(c.k_res()) - 1 >= a) held++;
+      x = sym_after(x);
+    end
+    k = sym(s.q + 3, 6);
+    t_new = k.w_ns - 500;
+    skipped = skipped_from(t_new);
+    if (skipped != 11) bench_error($sformatf("step skip window holds %0d symbols", skipped));
+    timeline_step(a - int'(TIME_LATENCY), t_new);
+    event_at(a - 2, held);
+    event_at(a + int'(ALIGN_CYCLES) - 1, 6);
+    event_at(a + int'(ALIGN_CYCLES), skipped - 6);
+    foreach (ev_cycle[e]) begin
+      xfer_at(ev_cycle[e] + 1 - n, 0, 0, 0);
+      xfer_at(ev_cycle[e] + 3 - n, 0, 0, 0);
+    end
+    $display("INFO %s probe %0d: step cycle %0d, %0d symbols held a slot, %0d skipped", test_name,
+             n, a, held, skipped);
+    run_xfers(C_ABANDONED, 0, $sformatf("probe %0d", n));
+    ev_cycle.delete();
+    ev_amount.delete();
+    wait_cycles(4000);
+    expect_counter(C_ABANDONED, held + skipped);
+    read_counters();
+    s = k;
+    while (cycle_at(s.w_ns) < vif.cyc + 20) s = sym_after(s);
+  end
+  run_symbols(s, 3);
+  wait_played(sym_before(s));
+  read_counters();
+endtask
+
 task add_dl_cover_names();
   string names[] = '{
       "slot_left_during_lookup",
@@ -2714,6 +2772,7 @@ task run_test(string name);
     "top64_carrier_limit": t64_carrier_limit();
     "top64_full_traffic": t64_full_traffic();
     "top64_clear_time": t64_clear_time();
+    "top64_step_skip_many": t64_step_skip_many();
     default: run_ul_test(name);
   endcase
 endtask
