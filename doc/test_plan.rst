@@ -835,6 +835,14 @@ counterexamples.
        cycle less two, ``A + 255`` and the second step's cycle plus 255.
        Passes.
      - time step during an alignment
+   * - ``top_step_stop_enable_253``, ``_254``
+     - As ``top_step_then_stop``, with ``ENABLE`` set again with its access
+       phase in ``A + 253`` or ``A + 254``. The enable in ``A + 253`` starts
+       its alignment before the count and drops the three skipped symbols,
+       and the one in ``A + 254`` keeps them. ``ABANDONED`` is read on exact
+       cycles as above.
+       Passes.
+     - time step, stop, enable during an alignment
    * - ``top_check_rate_limits``
      - Sets just inside and just outside rules 6, 8, 10, 11 and 13 with a
        cycle of 3.125 x 513 / 512 ns, each outside set inside the rule with

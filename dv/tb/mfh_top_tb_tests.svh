@@ -2238,8 +2238,10 @@ endfunction
 // stop: the step's abandons in A - 2, the stop's in its abandon cycle less
 // two, the skipped symbols in A + 255. A second step up to A + 256 drops the
 // first one's skipped symbols. Probes alternate the reads between x + 1 and
-// x + 3 and between x and x + 2 around each event cycle x.
-task t_step_then_stop(bit by_step, int later);
+// x + 3 and between x and x + 2 around each event cycle x. With reenable at
+// 0 or more, ENABLE is set again in A + reenable, which drops the skipped
+// symbols up to A + 253.
+task t_step_then_stop(bit by_step, int later, int reenable = -1);
   tb_cfg c;
   tb_sym s, k, m, x;
   int a, b, held, skipped, skipped_second, a_stop;
@@ -2280,14 +2282,16 @@ task t_step_then_stop(bit by_step, int later);
         bench_error($sformatf("second skip window holds %0d symbols", skipped_second));
       timeline_step(b - int'(TIME_LATENCY), t_second);
       event_at(b - 2, 0);
-      if (b > a + int'(ALIGN_CYCLES)) event_at(a + int'(ALIGN_CYCLES) - 1, skipped);
+      event_at(a + int'(ALIGN_CYCLES) - 1, b > a + int'(ALIGN_CYCLES) ? skipped : 0);
       event_at(b + int'(ALIGN_CYCLES) - 1, skipped_second);
       a_stop = NEVER;
     end else begin
       a_stop = b + 2;
       event_at(a_stop - 2, 0);
-      event_at(a + int'(ALIGN_CYCLES) - 1, skipped);
+      event_at(a + int'(ALIGN_CYCLES) - 1,
+               (reenable < 0 || reenable > int'(ALIGN_CYCLES) - 3) ? skipped : 0);
       xfer_at(b, 1, A_CTRL, 0);
+      if (reenable >= 0) xfer_at(a + reenable, 1, A_CTRL, CTRL_ENABLE);
     end
     foreach (ev_cycle[e]) begin
       xfer_at(ev_cycle[e] + 1 - phase, 0, 0, 0);
@@ -2301,12 +2305,13 @@ task t_step_then_stop(bit by_step, int later);
     ev_cycle.delete();
     ev_amount.delete();
     wait_cycles(5000);
-    expect_counter(C_ABANDONED, held + (by_step && later <= int'(ALIGN_CYCLES) ? 0 : skipped) +
-                   skipped_second);
+    expect_counter(C_ABANDONED, held + ((by_step && later <= int'(ALIGN_CYCLES)) ||
+                                        (reenable >= 0 && reenable <= int'(ALIGN_CYCLES) - 3) ?
+                                        0 : skipped) + skipped_second);
     expect_counter(C_TIME_STEPS, by_step ? 2 : 1);
     read_counters();
-    if (by_step) begin
-      s = sym(m.q, m.i + 2);
+    if (by_step || reenable >= 0) begin
+      s = by_step ? sym(m.q, m.i + 2) : sym(enable_q, enable_i);
       while (cycle_at(s.w_ns) < vif.cyc + 20) s = sym_after(s);
     end else begin
       enable_schedule();
@@ -2763,6 +2768,8 @@ task run_test(string name);
     "top_step_then_stop_254": t_step_then_stop(0, 254);
     "top_step_then_step_150": t_step_then_stop(1, 150);
     "top_step_then_step_300": t_step_then_stop(1, 300);
+    "top_step_stop_enable_253": t_step_then_stop(0, 0, 253);
+    "top_step_stop_enable_254": t_step_then_stop(0, 0, 254);
     "top_check_rate_code11": t_check_rate_code11();
     "top_check_rate_inside_1000ppm": t_check_rate_inside(1000);
     "top_check_rate_inside_1953ppm": t_check_rate_inside(1953);
