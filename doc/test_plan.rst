@@ -77,6 +77,15 @@ stopping the schedule and for a slot that leaves RECEIVING under traffic.
   ``w + 1`` and runs from ``w + 2``. A cleared ``ENABLE`` abandons in
   ``w + 2`` as a time step does, without counting a step. Every alignment
   lasts 256 cycles, and a frame without an open window during it is early.
+- A step or a stop puts its abandons in ``ABANDONED`` at the end of
+  ``A - 1`` and a step in ``TIME_STEPS`` at the end of ``A``. The skipped
+  symbols of every step, counted with the active set, go in at the end of
+  ``A + 256``, six a cycle, unless a step up to ``A + 256`` or an enable
+  written up to ``A + 253`` starts a new alignment first. A set that becomes
+  active while the schedule is stopped inside that window is an undecided
+  stimulus. A read the test places on an exact cycle is checked against
+  these cycles without slack, and every other read allows three cycles
+  either way.
 - Each row write reaches the slot 8 cycles after its beat was taken, and
   only while the slot is RECEIVING. When the slot leaves, the model counts
   each packet that loses a beat once in ``DL_UNDERRUN``, in the leaving
@@ -300,11 +309,14 @@ counterexamples.
        layers must play zero after the change.
      - A4, layer count under traffic
    * - ``top_step_receive``
-     - A forward time step while a 49-beat packet is arriving, the next window
-       opening 2 ns after the hold-off, with data on its first cycle.
+     - 2 layers by 64 PRBs, symbols 4,800 ns apart, ``RX_EARLY`` 1,560 ns
+       (rule 8 allows 1,575 ns). A forward time step while a 49-beat packet
+       is arriving, the next window opening 2 ns after the hold-off, with
+       data on its first cycle.
      - A7, time step
    * - ``top_step_playout``
-     - A forward step in the middle of a play-out, a backward step in the
+     - The set of ``top_step_receive``. A forward step in the middle of a
+       play-out, a backward step in the
        middle of the next one, and a step between prefetch and play-out, each
        followed by data in the first symbol after the hold-off.
      - A7, time step, ``dl_step_during_fill_then_play``
@@ -314,9 +326,29 @@ counterexamples.
        step. Its tail must not be written anywhere.
      - ``dl_stalled_packet_after_reuse``
    * - ``top_prefetch_on_last_beat``
-     - A changeover that puts a prefetch on or before the previous symbol's
-       last beat (abandoned), and one that puts it one cycle after (played).
+     - Three changeovers from one-layer 152-PRB symbols 6,000 ns apart with
+       ``PREFETCH_LEAD`` 288 ns, on the limit of rule 11, to 8-PRB symbols.
+       The short set's lead (307, 304 and 300 ns, found by search) puts the
+       prefetch of its first symbol one cycle before, on and one cycle after
+       the last beat of the long symbol before it. The play-out rule must
+       abandon it in the first two cases and play it in the third. No passing
+       set alone can bring a prefetch that close at a nominal clock, because
+       rule 11 leaves at least ``K / 512`` cycles. The test checks the
+       precoder sidebands of every cycle from the long symbol's first beat to
+       40 cycles after the short one's last, ``ABANDONED``, ``DL_PLAYED``,
+       and ``DL_MISSING``, which must count the short symbol's section
+       without data only when it plays.
      - A9, B5, ``dl_prefetch_on_last_beat``
+   * - ``top_prefetch_on_last_beat_fast``
+     - The long set of ``top_prefetch_on_last_beat`` alone with PTP time
+       2,400 ppm fast, beyond the 1,953 ppm that the check protects, and
+       traffic on 28 symbols. The phase of block time puts each prefetch on
+       the last beat of the play-out before it or one cycle after. The test
+       works out from the cycles of the instants which symbols the play-out
+       rule abandons (11 of 29, each on a last beat, and 6 prefetches one
+       cycle after one) and expects exactly that many in ``ABANDONED``. The
+       model checks every beat and first-beat cycle.
+     - A9, play-out rule within one set
    * - ``top_step_pending_commit``
      - A time step while a committed set waits for its slot boundary. The
        set must apply at the first boundary after the new alignment.
@@ -342,9 +374,11 @@ counterexamples.
        and traffic, then a reset in the middle of a play-out.
      - reset in mid-traffic
    * - ``top_back_to_back``
-     - A set just inside the play-out spacing rule (K x 3.125 + PREFETCH_LEAD
-       equal to the shortest symbol) runs back to back, and one 1 ns outside
-       is refused with code 11.
+     - 2 layers by 152 PRBs, symbols 6,000 ns apart, ``PREFETCH_LEAD``
+       288 ns, just inside rule 11 (``K x 3.125 x 513 / 512 +
+       PREFETCH_LEAD`` is 5,999.1 ns). 30 symbols play back to back, every
+       first beat on its instant and none abandoned. The same set with
+       289 ns is refused with code 11.
      - A9
    * - ``top_period_change``
      - A slot period of 67,200 ns changed to 61,600 ns under traffic. Symbol
@@ -431,7 +465,8 @@ counterexamples.
        outcome and of ``DL_UNDERRUN`` after each abandon. Passes.
      - abandon within 8 cycles of a first beat
    * - ``top_abandon_at_refusal``
-     - A changeover from 152-PRB to 8-PRB symbols whose prefetch lead is
+     - A changeover from 152-PRB symbols (``PREFETCH_LEAD`` 288 ns, on the
+       limit of rule 11) to 8-PRB symbols whose prefetch lead is
        chosen so that the prefetch of the first short symbol falls exactly on
        the last beat of the long one, where the play-out rule refuses it. The
        abandon cycle is placed on that last beat and one cycle after it, each
@@ -763,10 +798,7 @@ counterexamples.
        symbol. The schedule must come back through the step's alignment:
        the next two symbols play, ``ABANDONED`` counts the symbols of the
        skip window, ``TIME_STEPS`` the steps, and no RTL assertion fires.
-       On this RTL ``_2`` and ``_3`` stop on the timebase assertion
-       ``EventNotLate`` at ``w + 89``, ``_8``, ``_32`` and ``_64`` on
-       the divider assertion ``DivIdleCount`` right after the step,
-       and ``_258`` on ``AlignedWithinHold``. The others pass.
+       All pass.
      - time step during an alignment
    * - ``top_align_stop_2`` to ``_257``
      - An enable in cycle ``w`` and ``ENABLE`` cleared with its access phase
@@ -774,23 +806,43 @@ counterexamples.
        back on APB. Three probes each, enabled again at once, after 400
        cycles and after the clear. The next two symbols must play, nothing
        counts in ``ABANDONED`` or ``TIME_STEPS``, and no RTL assertion fires.
-       On this RTL ``_8``, ``_32`` and ``_64`` stop on ``DivIdleCount``
-       right after the abandon. The others pass.
+       All pass.
      - stop during an alignment
-   * - ``top_step_then_stop``
+   * - ``top_step_then_stop``, ``_100``, ``_254``
      - 2 layers by 4 PRBs, symbols 4,000 ns apart, running. A time step to
        500 ns before the window open of a symbol, so that its skip window
        holds three symbols, and ``ENABLE`` cleared with its access phase in
-       the step cycle ``A``, so the stop abandons in ``A + 2`` inside the
-       step's alignment. ``ABANDONED`` must count the symbols that held a
-       DL slot in ``A - 1`` and the three skipped ones. The specification
-       does not yet give the cycle by which the skipped symbols are counted,
-       so the test reads ``ABANDONED`` 5,000 cycles after the step, when
-       every skipped window has passed. Three probes, each followed by a
-       new enable.
-       Fails on this RTL: ``ABANDONED`` reads 1 where 4 are due, then 0
-       where 3 are due.
+       the step cycle ``A``, in ``A + 100`` or in ``A + 254``, so the stop
+       abandons in the step's alignment or in ``A + 256``. ``ABANDONED`` is
+       read on exact cycles around each event cycle ``x`` of the table
+       "Event cycles of a step and a stop": the step's abandons (``A - 2``,
+       the symbols that held a DL slot in ``A - 1``), the stop's (none) and
+       the three skipped symbols (``A + 255``). Four probes, reading in
+       ``x + 1`` and ``x + 3``, then in ``x`` and ``x + 2``, so that each
+       count must be seen first by the read in ``x + 2``. A read closer than
+       two cycles to the stop's write is left out, so the base test cannot
+       read in ``A - 1`` and ``A``. The reference model checks the same reads
+       without slack, and ``ABANDONED`` and ``TIME_STEPS`` again 5,000 cycles
+       after the step. Each probe is followed by a new enable.
+       Passes.
      - time step, stop
+   * - ``top_step_then_step_150``, ``_300``
+     - As ``top_step_then_stop``, with a second time step in ``A + 150`` or
+       ``A + 300`` instead of the stop, whose skip window holds two symbols.
+       The step in ``A + 150`` drops the three skipped symbols of the first,
+       and the one in ``A + 300`` comes after their count and keeps them.
+       ``ABANDONED`` is read around ``A - 2``, the second step's abandon
+       cycle less two, ``A + 255`` and the second step's cycle plus 255.
+       Passes.
+     - time step during an alignment
+   * - ``top_step_stop_enable_253``, ``_254``
+     - As ``top_step_then_stop``, with ``ENABLE`` set again with its access
+       phase in ``A + 253`` or ``A + 254``. The enable in ``A + 253`` starts
+       its alignment before the count and drops the three skipped symbols,
+       and the one in ``A + 254`` keeps them. ``ABANDONED`` is read on exact
+       cycles as above.
+       Passes.
+     - time step, stop, enable during an alignment
    * - ``top_check_rate_limits``
      - Sets just inside and just outside rules 6, 8, 10, 11 and 13 with a
        cycle of 3.125 x 513 / 512 ns, each outside set inside the rule with
@@ -799,15 +851,14 @@ counterexamples.
        pairs of 275-PRB symbols 10,383 and 10,382 ns apart, and
        ``UL_TX_OPEN`` 9,536 and 9,537 ns. Each outside set must be refused
        with its code and each inside set pass.
-       Fails on this RTL: every outside set passes.
+       Passes.
      - check against the rate of PTP time
    * - ``top_check_rate_code11``
      - PTP time 100 ppm fast, 8 layers by 275 PRBs, ``PREFETCH_LEAD``
        50 ns, symbols in pairs 10,363 ns apart. The set must be refused with
        code 11. Then 28 symbols of the set with pairs 10,383 ns apart, with
        full DL traffic, must all play (``ABANDONED`` 0).
-       Fails on this RTL: the set passes, and 3 of the 28 symbols are
-       abandoned by the play-out rule.
+       Passes.
      - check against the rate of PTP time
    * - ``top_check_rate_inside_1000ppm``, ``_1953ppm``
      - The pairs 10,383 ns apart, just inside rule 11, with PTP time 1,000
@@ -828,8 +879,7 @@ counterexamples.
        They must be accepted and played. A 2-PRB packet with two empty beats
        (192 bytes) and DL and UL header-only frames with an empty second
        beat (64 bytes, not one beat of 32 to 60) are malformed.
-       Fails on this RTL: the 8 packets with one empty beat count in
-       ``RX_MALFORMED``.
+       Passes.
      - frame length
    * - ``top64_carrier_limit``
      - Layout build (``make test-top-64``, ``MAX_PRB_P = 64``). ``STATUS.READY``
@@ -837,16 +887,14 @@ counterexamples.
        cycles after, ``CARRIER`` and its active copy 16 layers by 64 PRBs
        after reset, 65, 275 and 0 PRBs refused with code 2 and the active
        set kept, 8 layers by 64 PRBs passed.
-       Fails on this RTL: ``CARRIER`` resets to 275 PRBs, and 65 and 275
-       PRBs pass.
+       Passes.
      - 64-PRB build
    * - ``top64_full_traffic``
      - Layout build. Full DL traffic at 16 layers by 64 PRBs, symbols
        6,000 ns apart, with sets of 65 and then 275 PRBs committed under it.
        Both must be refused with code 2, the active set kept, and every RE
        of every symbol played as written.
-       Fails on this RTL: 65 PRBs pass, and the next symbols play zero
-       from RE 768.
+       Passes.
      - 64-PRB build
    * - ``top64_clear_time``
      - Layout build. 16 layers by 64 PRBs, symbols 4,800 ns apart,
@@ -854,9 +902,19 @@ counterexamples.
        clear, so every third window opens 3 cycles after the 16-cycle margin
        past the clear of its slot. 20 symbols with full traffic must get
        their slots and play.
-       Fails on this RTL: the set is refused with code 8, and the
-       275-PRB reset carrier stays active.
+       Passes.
      - 64-PRB build, DL clear time
+   * - ``top64_step_skip_many``
+     - Layout build. One layer by one PRB, symbols 1,000 ns apart with
+       ``RX_EARLY`` 400 ns, which rule 8 passes only with the 768-cycle
+       clear. A time step to 500 ns before a window open skips eleven
+       symbols, which must count as six events of ``A + 255`` and five of
+       ``A + 256``. ``ABANDONED`` is read on exact cycles around ``A - 2``
+       and both skip cycles, in ``x + 1`` and ``x + 3`` in the first probe
+       and in ``x`` and ``x + 2`` in the second, so the reads in ``A + 256``,
+       ``A + 257`` and ``A + 258`` must see none, six and all eleven.
+       Passes.
+     - time step, more than six skipped symbols
 
 Concurrent requests
 -------------------
