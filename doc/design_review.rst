@@ -513,5 +513,17 @@ meeting a take, a start and a descriptor read's answer, sections given back
 and taken again, contexts ending or reused with sections queued, deadline
 drops with later sections queued, the drain rule, EDF ties across the
 symbol number wrap, and the cycle budgets of a take and of a restart after
-a change of eligibility. No fault was shown. Two weaknesses of the unit
-bench were found and are listed in the README's known issues.
+a change of eligibility. No fault was shown.
+
+A top-level test then showed 10 idle cycles where a symbol with earlier
+deadlines overtook the sections already read ahead, because that reorder
+flushed them. The reorder now keeps them and lets them start within the
+16 cycles in which the order is free, and a new MTU re-splits only the
+packet on offer. That change was reviewed the same way, with some 2,600
+random runs of a copy of the unit bench (several reorders within 20 cycles,
+MTU writes while a packet is on offer, sections up to 40 PRBs, stalls on
+both sides) and the cases of a reorder meeting a take, a start, a drop, a
+descriptor answer, a flush or a second reorder, the 12-cycle limit on the
+sections held at a reorder, a half-sent section given back, and the MTU
+re-split at a section's last packet. No fault was shown. The reviews found
+weaknesses of the unit bench, which the README's known issues list.

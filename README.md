@@ -299,12 +299,6 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   to it unregistered, so that path crosses the boundary between the two
   twice and each layout times only its own part of it. `make synth-paths`
   treats the check as part of the registers and does not report it.
-- The UL scheduler starts the packets of one class 7 cycles apart and
-  leaves 11 cycles at a class change, so short sections do not leave back to
-  back. 64 two-beat frames from a full bucket leave 375 idle cycles, and
-  three symbols 550 ns apart with 64 one-PRB packets each overrun, although
-  the set passes check 10 (`top_ul_short_back_to_back`,
-  `top_ul_short_symbol_change`, `top_ul_short_no_loss`).
 - The drain rule of the configuration check (code 10) counts one section per
   stream covering its PRBs once, because descriptors arrive at run time and
   the check sees only the registers. Every further section of a stream adds
