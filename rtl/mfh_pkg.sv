@@ -164,7 +164,7 @@ package mfh_pkg;
   // Per-symbol fields, carried with each symbol from the generator on
   typedef struct packed {
     logic [LAYER_CNT_W-1:0] layers;  // 1 to 16
-    logic [PRB_W-1:0] prbs;  // 1 to 275
+    logic [PRB_W-1:0] prbs;  // 1 to MAX_PRB_P of the build
   } mfh_sym_cfg_t;
 
   // One register set, shadow or active
