@@ -49,16 +49,19 @@ permutation in both formats is a rotation, done by a log-depth rotator.
   two (column writes, row reads). Sixteen single-port banks per slot, per-bank
   address generation, lane enables for partial rows, a log-depth rotator on
   each side, slot ownership by a modulo ring, and a clear engine that zeroes a
-  whole DL slot in 3,312 cycles, several slots in parallel.
+  whole DL slot in 16 x ceil(12 x `MAX_PRB_P` / 16) cycles (3,312 at 275
+  PRBs, 768 at 64), several slots in parallel.
 - Timebase: block time from `time_ns_i` six cycles back, alignment by a
   sequential divider on enable, after a time step and on a slot-period
   change, a symbol generator with per-symbol configuration snapshots, and
   trackers that fire window open and close, prefetch, play-out and symbol
   start on exact cycles. A time step abandons every symbol in flight and the
-  schedule resumes 11,000 ns later.
+  schedule resumes 11,000 ns later. The symbols it skips are counted together
+  at the end of its alignment, also when the schedule is stopped meanwhile.
 - Ingress: 512-bit AXI4-Stream with `tready` high in every cycle outside
-  reset, the five checks in order with one counter per outcome, sequence
-  state per message type and stream, and row writes straight into the buffer.
+  reset, a last beat that may carry no bytes, the five checks in order with
+  one counter per outcome, sequence state per message type and stream, and
+  row writes straight into the buffer.
   A packet cut by its slot is counted as an underrun in the cycle of the cut,
   even when the MAC never sends its tail.
 - Section table: 64 direct-mapped descriptors per DL context, packets of a
@@ -89,7 +92,9 @@ permutation in both formats is a rotation, done by a log-depth rotator.
   of a cleared `CTRL.ENABLE` is applied by a few gates in `mfh_top`.
 - Registers: APB4 slave with shadow and active sets, COMMIT applied at the
   timebase's slot boundary, the configuration check with fourteen refusal
-  codes, level interrupts and 21 saturating counters. The C header is
+  codes, level interrupts and 21 saturating counters. The check bounds the
+  carrier by the build's `MAX_PRB_P`, and its rules that count cycles hold
+  while PTP time runs up to 1,953 ppm faster than `clk_i`. The C header is
   `sw/mfh_regs.h`.
 
 The interface is specified in `doc/interface.rst`, and the file list is
