@@ -24,7 +24,8 @@ macros excluded.
 
 The constraints have one 320 MHz clock (3,125 ps) with 50 ps of uncertainty.
 Every input and output has a maximum delay of 30% of the period. The minimum
-input delay is 10% of the period and the minimum output delay is zero.
+input delay is 30 ps, the fastest launch of a neighbour's flop (Port hold,
+under Layout), and the minimum output delay is zero.
 Before placement the synchronized reset is a single unbuffered net to every
 flop, so paths launched by the reset synchronizer are excluded until clock
 tree synthesis (``syn/reset_timing.tcl``).
@@ -753,7 +754,7 @@ repair the worst macro pin was at -84.3 ps at BC, and the remaining failures
 were mostly input paths. Laid out alone, a unit's clock port is the root of
 its own tree, and its flops are clocked 468 to 607 ps after it at BC and 680
 to 864 ps at WC (after repair, with placement parasitics), which is more than
-the 312.5 ps minimum input delay. Inside ``mfh_top`` the neighbour that drives
+the minimum input delay of 312.5 ps used then. Inside ``mfh_top`` the neighbour that drives
 the port shares the clock tree, so these violations are pessimistic. We kept
 the minimum input delays as they are and let hold repair fix them. Repair at
 clock tree synthesis fixed all 1,137 failing endpoints with 3,996 buffers
