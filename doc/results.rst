@@ -30,15 +30,10 @@ Before placement the synchronized reset is a single unbuffered net to every
 flop, so paths launched by the reset synchronizer are excluded until clock
 tree synthesis (``syn/reset_timing.tcl``).
 
-We ran ``make synth`` on the tree with the downlink changes under Paths
-between units, with every unit wired in ``mfh_top``, so all four data rotators
-and their four enable rotators are live. The whole target took 22 minutes on a
-4-core machine shared with two layout runs. The figures before these changes
-were taken on a tree without the later configuration-check and UL-context
-changes, so the registers, the UL contexts and the section table grew since
-then as well. ``make synth-units`` ran on an earlier copy of the tree, in
-which the uplink units were wired but their RTL was still changing, so its
-table differs from the full-size one in those units as well.
+We ran ``make synth`` on the release RTL with every unit wired in
+``mfh_top``, so all four data rotators and their four enable rotators are
+live. The whole target took about 20 minutes on 2 cores of a machine shared
+with two layout runs. ``make synth-units`` ran on the same RTL.
 
 .. list-table:: make synth, full size
    :header-rows: 1
@@ -46,32 +41,30 @@ table differs from the full-size one in those units as well.
    * - figure
      - value
    * - standard cells
-     - 270,505
+     - 263,987
    * - standard-cell area
-     - 35,243.8 um2
+     - 34,635.9 um2
    * - macro area
      - 537,305.1 um2
    * - rotator instances (four data, four enable)
      - 8
    * - rotator area
-     - 1,959.4 um2
+     - 1,956.7 um2
    * - rotator share (limit under 15%)
-     - 5.56%
+     - 5.65%
    * - worst setup slack at WC
      - +542.9 ps
    * - worst hold slack at WC
-     - +17.2 ps
+     - -4.7 ps
    * - worst setup slack at BC
      - +890.2 ps
    * - worst hold slack at BC
-     - -42.6 ps
+     - -12.6 ps
 
 The worst setup path is the APB read multiplexer from ``paddr_i`` to
 ``prdata_o``, which sits between the 30% input and output budgets. The worst
-path between flops has +1,567.3 ps and stays inside the scheduler's deadline
-sorter, from ``index_q`` to ``order_o``. Before the uplink changes under Paths
-between units it had +644.8 ps and ran from the scheduler through the egress
-framer and the UL contexts. The worst hold paths at BC run from the UL
+path between flops has +1,599.0 ps and starts in the scheduler's deadline
+sorter (``u_sort.index_q``). The worst hold paths at BC run from the UL
 buffer's write data register into its bank macros. Hold before clock tree
 synthesis is reported but not checked, because hold is repaired in layout.
 
@@ -90,12 +83,6 @@ carrier. In the table at the layout size the configuration check has a row of
 its own, because it is laid out as a unit of its own, and the registers' row
 leaves it out.
 
-The scheduler's rows in the two tables below were measured on an earlier
-scheduler that formed one packet ahead. The present one, which reads
-sections ahead of the offer, has 27,793 cells, 3,403.9 um2 and 2,449 flops at
-64 PRBs (``make pnr-synth-u_ul_sched``), with ``progress_q`` (576 bits) its
-largest array. ``make synth`` and ``make synth-units`` were not run on it.
-
 .. list-table:: Units at full size (make synth, ``MAX_PRB_P = 275``)
    :header-rows: 1
 
@@ -105,69 +92,69 @@ largest array. ``make synth`` and ``make synth-units`` were not run on it.
      - flops
      - largest flop array (bits)
    * - ``mfh_ctb`` (``u_dl_ctb``)
-     - 45,319
-     - 5,577.6
+     - 45,260
+     - 5,577.1
      - 5,241
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_ctb`` (``u_ul_ctb``)
-     - 39,986
-     - 5,027.1
+     - 39,908
+     - 5,025.7
      - 5,216
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_timebase`` (``u_timebase``)
-     - 37,831
-     - 4,906.6
-     - 5,016
+     - 38,208
+     - 4,940.9
+     - 5,015
      - ``ring_instant_q``, 2,560
    * - ``mfh_ingress`` (``u_ingress``)
-     - 9,686
-     - 2,168.7
+     - 9,665
+     - 2,166.7
      - 4,499
      - ``beat_data_q``, 2,076
    * - ``mfh_sect_table`` (``u_sect_table``)
-     - 26,313
-     - 3,362.2
+     - 25,871
+     - 3,344.9
      - 3,833
      - ``received_q``, 1,728
    * - ``mfh_playout`` (``u_playout``)
-     - 3,483
-     - 505.4
+     - 3,507
+     - 509.1
      - 682
      - ``pre_data_q``, 512
    * - ``mfh_regs`` (``u_regs``)
-     - 40,549
-     - 5,049.7
-     - 4,346
+     - 41,475
+     - 5,133.1
+     - 4,373
      - ``shadow_q``, 1,316
    * - ``mfh_ul_ctx`` (``u_ul_ctx``)
-     - 13,485
-     - 1,979.9
-     - 2,519
+     - 13,926
+     - 2,013.0
+     - 2,523
      - ``u_intake.beat_data_q``, 512
    * - ``mfh_ul_sched`` (``u_ul_sched``)
-     - 35,576
-     - 4,166.4
-     - 2,420
+     - 27,879
+     - 3,420.4
+     - 2,457
      - ``progress_q``, 576
    * - ``mfh_pacer`` (``u_pacer``)
-     - 895
-     - 107.1
+     - 1,010
+     - 121.5
      - 36
      - ``kept_q``, 18
    * - ``mfh_egress`` (``u_egress``)
-     - 17,318
-     - 2,385.7
+     - 17,209
+     - 2,375.8
      - 3,141
      - ``out_data_q``, 1,536
    * - ``mfh_top`` own logic
-     - 64
-     - 7.2
+     - 69
+     - 7.6
      - 2
      - ``u_rst_sync.sync_q``, 2
    * - whole block
-     - 270,505
-     - 35,243.8
-     - 36,951
+     - 263,987
+     - 34,635.9
+     - 37,018
      - largest above
 
 .. list-table:: Units at the layout size (make synth-units, ``MAX_PRB_P = 64``)
@@ -179,33 +166,33 @@ largest array. ``make synth`` and ``make synth-units`` were not run on it.
      - flops
      - largest flop array (bits)
    * - ``mfh_ctb`` (``u_dl_ctb``)
-     - 44,841
-     - 5,560.3
+     - 44,570
+     - 5,538.1
      - 5,153
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_ctb`` (``u_ul_ctb``)
-     - 38,014
-     - 4,888.0
+     - 37,860
+     - 4,880.8
      - 5,118
      - ``u_rdbuf.mem_q``, 3,078
    * - ``mfh_timebase`` (``u_timebase``)
-     - 37,831
-     - 4,906.6
-     - 5,016
+     - 38,208
+     - 4,940.9
+     - 5,015
      - ``ring_instant_q``, 2,560
    * - ``mfh_ingress`` (``u_ingress``)
-     - 9,686
-     - 2,168.7
+     - 9,665
+     - 2,166.7
      - 4,499
      - ``beat_data_q``, 2,076
    * - ``mfh_sect_table`` (``u_sect_table``)
-     - 26,313
-     - 3,362.2
+     - 25,871
+     - 3,344.9
      - 3,833
      - ``received_q``, 1,728
    * - ``mfh_playout`` (``u_playout``)
-     - 3,483
-     - 505.4
+     - 3,507
+     - 509.1
      - 682
      - ``pre_data_q``, 512
    * - ``mfh_regs`` (``u_regs``), without the check
@@ -214,39 +201,39 @@ largest array. ``make synth`` and ``make synth-units`` were not run on it.
      - 3,374
      - ``shadow_q``, 1,316
    * - ``mfh_cfg_check`` (``u_check``, inside ``u_regs``)
-     - 19,954
-     - 2,271.1
-     - 972
+     - 20,007
+     - 2,264.0
+     - 999
      - ``span_q``, 99
    * - ``mfh_ul_ctx`` (``u_ul_ctx``)
-     - 13,485
-     - 1,979.9
-     - 2,519
+     - 13,926
+     - 2,013.0
+     - 2,523
      - ``u_intake.beat_data_q``, 512
    * - ``mfh_ul_sched`` (``u_ul_sched``)
-     - 35,522
-     - 4,156.9
-     - 2,420
+     - 28,177
+     - 3,425.3
+     - 2,457
      - ``progress_q``, 576
    * - ``mfh_pacer`` (``u_pacer``)
-     - 895
-     - 107.1
+     - 1,010
+     - 121.5
      - 36
      - ``kept_q``, 18
    * - ``mfh_egress`` (``u_egress``)
-     - 17,318
-     - 2,385.7
+     - 17,209
+     - 2,375.8
      - 3,141
      - ``out_data_q``, 1,536
    * - ``mfh_top`` own logic
-     - 64
-     - 7.2
+     - 69
+     - 7.6
      - 2
      - ``u_rst_sync.sync_q``, 2
    * - whole block
-     - 268,001
-     - 35,077.9
-     - 36,765
+     - 260,674
+     - 34,366.3
+     - 36,832
      - largest above
 
 Every unit keeps its largest flop array under 4,096 bits. The widest is the
@@ -257,8 +244,8 @@ Flagged paths
 
 Two sums were flagged as possibly tight at 320 MHz: the three-term add of
 ``PLAYOUT_ADVANCE``, ``RX_EARLY`` and the step holdoff into ``align_offset_q``
-in the symbol generator, and ``drain_q = 50 x bytes_q`` (three shifted terms)
-in the configuration check. ``syn/paths.tcl`` times the worst setup path at
+in the symbol generator, and ``drain_q``, 25 x ``bytes_q`` in three shifted
+terms, in the configuration check. ``syn/paths.tcl`` times the worst setup path at
 WC into each of these registers, into every flop of the two modules, and
 from the operands' registers alone. It also times the worst path between any
 two flops of the block, and ``make synth`` prints the results. The flow keeps
@@ -271,38 +258,39 @@ register names on the flop instances, which is how the endpoints are found.
      - worst path starts at
      - slack
      - margin of 3,125 ps
-   * - any flop of ``u_timebase/u_gen`` (``period_less_one_q``)
+   * - any flop of ``u_timebase/u_gen``
      - ``u_regs`` pending set
-     - +1,912.1 ps
+     - +1,896.1 ps
      - 61%
    * - ``u_gen/align_offset_q`` (three-term add)
      - ``u_regs`` active set
-     - +2,094.9 ps
-     - 67%
+     - +1,931.0 ps
+     - 62%
    * - ``u_gen/dividend_q``
      - ``u_gen/slot_start_q``
-     - +2,214.7 ps
-     - 71%
-   * - any flop of ``u_regs/u_check`` (``span_q``)
+     - +2,018.4 ps
+     - 65%
+   * - any flop of ``u_regs/u_check``
      - ``u_check/index_q``
-     - +1,647.4 ps
-     - 53%
+     - +1,706.1 ps
+     - 55%
    * - ``u_check/bytes_q``
-     - ``u_check/re_prbs_q``
-     - +1,993.9 ps
-     - 64%
+     - ``u_check/overhead_bytes_q``
+     - +1,827.2 ps
+     - 58%
    * - ``u_check/drain_q``, any start
      - ``u_check/bytes_q``
-     - +1,757.1 ps
-     - 56%
-   * - ``u_check/drain_q`` from ``u_check/bytes_q`` (50 x bytes)
+     - +1,839.7 ps
+     - 59%
+   * - ``u_check/drain_q`` from ``u_check/bytes_q`` (25 x bytes)
      - ``u_check/bytes_q``
-     - +1,757.1 ps
-     - 56%
+     - +1,839.7 ps
+     - 59%
 
 Both sums leave more than half of the period, well above the 10% margin
 below which they would have been pipelined, so neither was changed. The
-three-term add reaches its register after 946 ps. The worst path into the
+drain sum takes 25 x bytes in one cycle and multiplies by 513 in the next,
+for the check's cycle of 3.125 x 513 / 512 ns. The worst path into the
 configuration check runs from the symbol index through the offset table
 multiplexer into the span registers, not through its sums. These are
 ideal-wire figures, and placement will add wire delay.
