@@ -577,7 +577,7 @@ Layout
 
 ``make pnr`` lays the block out unit by unit at ``MAX_PRB_P = 64``, from the
 same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``. The whole
-block has 268,001 cells at 64 PRBs (``make synth-units``), because only the
+block has 260,674 cells at 64 PRBs (``make synth-units``), because only the
 macros shrink with the carrier, and a layout is held to 40,000 cells. Every
 instance in ``PNR_UNITS`` (``syn/syn.mk``) is laid out alone as its own top,
 with the parameters it has in ``mfh_top``, in a work folder of its own
@@ -591,7 +591,7 @@ the block's own size has 40,000 cells or more. A layout unit can also sit
 inside another (``PNR_NESTED`` in ``syn/syn.mk``), which is how the
 configuration check is laid out apart from the registers (below).
 
-The downlink buffer keeps 44,841 cells at 64 PRBs, because its bank
+The downlink buffer keeps 44,570 cells at 64 PRBs, because its bank
 multiplexers, pipeline registers and read buffer do not depend on the
 carrier. It is therefore laid out with ``LANES_P = 8`` (8 banks per slot and
 8 layers, 72 macros), where it had 21,855 cells (``make
@@ -612,23 +612,23 @@ with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
      - ``make pnr-synth-u_dl_ctb``, before the last ring change
    * - ``u_ul_ctb``
      - ``mfh_ctb``, ``SLOTS = 2``, ``WRITE_ROWS = 0``
-     - 38,014
+     - 37,860
      - ``make synth-units``
    * - ``u_timebase``
      - ``mfh_timebase``
-     - 37,831
+     - 38,208
      - ``make synth-units``
    * - ``u_ingress``
      - ``mfh_ingress``
-     - 9,686
+     - 9,665
      - ``make synth-units``
    * - ``u_sect_table``
      - ``mfh_sect_table``
-     - 26,313
+     - 25,871
      - ``make synth-units``
    * - ``u_playout``
      - ``mfh_playout``
-     - 3,483
+     - 3,507
      - ``make synth-units``
    * - ``u_regs``
      - ``mfh_regs``, ``mfh_cfg_check`` as a black box
@@ -636,30 +636,30 @@ with all 16 lanes, so the 16-lane rotators and bank paths are still covered.
      - ``make pnr-synth-u_regs``
    * - ``u_check``
      - ``mfh_cfg_check`` (``u_regs.u_check``)
-     - 19,465
+     - 21,076
      - ``make pnr-synth-u_check``
    * - ``u_ul_ctx``
      - ``mfh_ul_ctx``
-     - 13,485
+     - 13,926
      - ``make synth-units``
    * - ``u_ul_sched``
      - ``mfh_ul_sched``
-     - 27,793
+     - 28,092
      - ``make pnr-synth-u_ul_sched``
    * - ``u_pacer``
      - ``mfh_pacer``
-     - 895
+     - 1,010
      - ``make synth-units``
    * - ``u_egress``
      - ``mfh_egress``
-     - 17,318
+     - 17,209
      - ``make synth-units``
 
-The registers had grown to 40,549 cells at 64 PRBs, and about half of them
-are the configuration check, so the check is laid out as a unit of its own.
-``make synth-units`` counts it in its own row (19,954 cells) and takes it out
-of the registers' row (20,595 cells). It passes with every layout unit under
-40,000 cells.
+The registers have 40,602 cells at 64 PRBs, and about half of them are the
+configuration check, so the check is laid out as a unit of its own. ``make
+synth-units`` counts it in its own row (20,007 cells) and takes it out of the
+registers' row (20,595 cells). It passes with every layout unit under 40,000
+cells.
 
 The registers are laid out with the check as a black box. ``make pnr-u_regs``
 passes ``SYNTH_BLACKBOXES = mfh_cfg_check`` to the flow, which hands it to
