@@ -212,24 +212,24 @@ Debian packages it needs.
 |---|---|---|---|
 | stall cycles, one row write and one column read per clock, offsets 0 to 15, layers 1 to 16 | 0 | 0 | make test-ctb |
 | ingress stall cycles and play-out gaps at the top level | 0 | 0 | make test-top |
-| first DL beats on the exact cycle of their instant | all | 1,582 of 1,582 | make test-top |
+| first DL beats on the exact cycle of their instant | all | 2,254 of 2,254 | make test-top |
 | full UL symbol, 16 layers by 275 PRBs at PACER_RATE 625, first beat to last beat taken | at most 5,677 cycles (1.05 x 16.896 us) | 5,319 cycles at MTU 9,000, 5,618 at MTU 1,500 | make test-top |
 | bytes started in any 1 us window (320 cycles) | at most PACER_RATE x 20 plus one largest packet | within the limit in every UL test, fullest window 99.9% of it | make test-top |
-| unit and top-level tests | all pass | 442 passed, 0 failed, both blocks (`.ci/run` at b17d207) | make test |
-| top-level tests of the scheduler with the cover-point result | all pass | 105 passed, 0 failed, every cover point hit | make test-top |
-| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.56% | make synth |
+| unit and top-level tests | all pass | 537 passed, 0 failed, both blocks (`.ci/run` at 9cadb25) | make test |
+| top-level tests of the scheduler with the cover-point result | all pass | 140 passed, 0 failed, every cover point hit, and 4 of 4 in the 64-PRB build | make test-top, make test-top-64 |
+| rotators' share of standard-cell area, macros excluded, four data and four enable rotators | under 15% | 5.65% | make synth |
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
 | every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12 (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_ul_ctx`, `u_check`, `u_sect_table`, `u_ul_sched`, `u_regs`); missed after two attempts each: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes (known issues) | make pnr |
-| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,927 cycles, 24 precoder and 2 UL beats checked | make gls |
+| netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,926 cycles, 24 precoder and 2 UL beats checked | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
 | play-out starts on its instant and runs without a gap, K = 12 | proved | proved, unbounded (k-induction, depth 14) | make formal-playout |
 | egress sequence numbers rise by one per stream | proved | proved, unbounded (induction) | make formal-egress |
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
-| lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,471 lines, 98.5% of 960 branches, 111 of 111 cover points | make coverage |
-| planted one-line faults caught (46 rows) | all, at most two waived | 38 killed, 6 proved equivalent (eqy), 2 waived (m41, m55) in `.ci/run` at b17d207; m38, m40 and m55 have left with their lines since, and the scheduler's rows m34, m71 and m72 to m74 were run again on its present RTL, 5 killed (make mutants-ul_sched) | make mutants |
+| lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,647 lines, 98.9% of 1,002 branches, 111 of 111 cover points | make coverage |
+| planted one-line faults caught (46 rows) | all, at most two waived | 39 killed, 6 proved equivalent (eqy), 1 waived (m41) in `.ci/run` at 9cadb25 | make mutants |
 | `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 11 min 31 s and 4,686 CPU-s on 8 idle cores at 64f4084, and in 24 min 19 s and 6,283 CPU-s at b17d207 with two layout runs on six of them; passed in 41 min 29 s and 4,689 CPU-s on 2 cores at 2987f05 (`JOBS=2 nice -n 5 taskset -c 0,1`, layout runs on the other six), 74 min 25 s at 8844c00 on a slower host (see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
@@ -239,9 +239,9 @@ The synthesis, path, layout, proof and mutant figures are in
 
 `make pnr` lays the block out unit by unit at `MAX_PRB_P = 64` from the same
 `syn/config.mk` and `syn/constraints.sdc`, because the whole block has about
-268,000 cells even at 64 PRBs. Each instance in `PNR_UNITS` (`syn/syn.mk`) is
+261,000 cells even at 64 PRBs. Each instance in `PNR_UNITS` (`syn/syn.mk`) is
 laid out alone in `build/pnr/<instance>`, the downlink buffer at the reduced
-size of 8 lanes, which brings it from 44,841 to about 21,900 cells. The
+size of 8 lanes, which brings it from 44,570 to about 21,900 cells. The
 port delays of a unit laid out alone are referred to the clock at one of its
 own flops, because inside `mfh_top` its neighbours share one balanced clock
 tree. The configuration check is a layout unit of its own inside the
@@ -252,13 +252,13 @@ synth-units`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit, top-level and integration tests of the core | all pass | 146 passed, 0 failed (64 top-level, 1 integration with the scheduler, 81 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
+| unit, top-level and integration tests of the core | all pass | 153 passed, 0 failed (66 top-level, 4 integration with the scheduler, 83 unit) | make test-ts-rxtx, test-ts-phc, test-ts-servo, test-ts-proto, test-ts, test-ts-int |
 | RX and TX timestamp error against the exact line time, random phases, tagged and untagged | one phase step (12.2 ps) plus the interpolation error (3.1 ps at the clamp) and 2^-16 ns rounding | -2.4 to +13.9 ps at the rate clamp, 0 to 12.4 ps elsewhere | make test-ts |
 | time error in every cycle from the 128th Sync, -50, 0 (asymmetric link) and +50 ppm, links of 0.5 and 50 us, noise of plus or minus 0.25 ns | under 1 ns | 0.13 to 0.38 ns over the eight closed-loop cases (a symmetric link at 0 ppm is not run) | make test-ts |
 | LOCKED after the first Sync | within 64 Syncs | 10 to 26 Sync intervals | make test-ts |
 | power-up with the PHC at 0 and the master at 1.7e9 s, no SET | locks | LOCKED after 12 Sync intervals, time error at most 0.219 ns | make test-ts |
 | first downlink beats on the exact cycle of their instant under the core's PHC, and a servo step abandoning the schedule | all, resumes | pass | make test-ts-int |
-| worst setup slack at the slow corner, whole core, after synthesis | 0 or more | +612.3 ps (72,004 cells) | make synth-ts |
+| worst setup slack at the slow corner, whole core, after synthesis | 0 or more | +612.3 ps (72,476 cells) | make synth-ts |
 | largest flop array | at most 4,096 bits | 812 bits (register configuration) | make synth-ts |
 | every layout unit of the core under 40,000 cells | all 6 | all 6, the largest the servo with 23,185 cells alone | make synth-ts-units, make pnr-synth-ts_u_servo |
 | paths between flops through two or more layout units | none | none (6 before the PHC took over the servo's step checks) | make synth-ts-paths |
@@ -269,10 +269,10 @@ synth-units`).
 | a TX report and a Delay_Resp taken only for the outstanding Delay_Req | proved | proved, unbounded (k-induction, depth 2) | make formal-ts-proto |
 | servo integral and rate within their clamps | proved | proved, unbounded (induction), RATE_LIMIT held constant | make formal-ts-servo |
 | PTP exchange model: no sample from two exchanges, always back to waiting | no error | no error, 479,544 states | make model |
-| planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived, every row run on this RTL (`.ci/run` at b17d207) | make mutants |
+| planted one-line faults in the core's units caught (14 rows, m56 to m70 without m58) | all, at most two waived in the whole table | 11 killed, 3 proved equivalent (eqy), none waived (`.ci/run` at 9cadb25) | make mutants |
 
 `make pnr` lays the core out unit by unit as well, from the same config and
-SDC, because it has 72,004 cells. Its six units are the layout units
+SDC, because it has 72,476 cells. Its six units are the layout units
 `ts_u_phc`, `ts_u_rx`, `ts_u_tx`, `ts_u_proto`, `ts_u_servo` and `ts_u_regs`
 (`TS_PNR_UNITS` in `syn/syn.mk`), named with a `ts_` prefix because both
 blocks have a `u_regs`, and `make pnr-ts_u_servo` and so on runs one. The
@@ -363,7 +363,7 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   macro shows then. The core's run (`make gls-ts`) is zero-delay on the
   netlist of `make synth-ts` in the same way, and runs one exchange without
   a VLAN tag, backpressure, a rate change or error frames.
-- Time-sync core: it has 72,004 cells after synthesis, over the 40,000 of
+- Time-sync core: it has 72,476 cells after synthesis, over the 40,000 of
   a layout unit, so the architecture's target of `make pnr` on the whole
   core as one unit is not met. It is laid out as six units instead, each
   under 40,000 cells, and all six routed with no DRC violation and no
