@@ -296,8 +296,8 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   before it took the machine's memory. Each needs a machine with the memory
   for its detailed route alone. Timing of the whole block is known only from
   `make synth`, with ideal clocks and wires (`doc/results.rst`, Layout).
-- The registers have 40,549 cells at 64 PRBs, over the 40,000 of a layout
-  unit, so the configuration check (`u_check`, 19,954 cells) is laid out
+- The registers have 40,602 cells at 64 PRBs, over the 40,000 of a layout
+  unit, so the configuration check (`u_check`, 20,007 cells) is laid out
   apart from the rest of the registers (`u_regs`, 20,595 cells), which are
   synthesized around it as a black box. The check's result code depends
   combinationally on the timebase's running flag, which the registers pass
@@ -320,6 +320,41 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   holds `m_axis_tready_i` low, the frames held back leave back to back, and a
   window can carry up to one largest frame plus 512 bytes more. A MAC that
   stalls its transmit side must buffer that burst.
+- A set with another UL deadline table makes the UL scheduler give back
+  every section it has read ahead and sort the table again, which leaves the
+  transmit port idle for about 29 cycles (estimated from the RTL, not
+  measured). A symbol that loses its context while its sections are read
+  ahead does the same. The UL contexts answer one descriptor read every
+  second cycle and none in a cycle with a UL C-plane lookup, so each lookup
+  during a drain of one-packet sections of 1 or 2 PRBs can cost one idle
+  cycle (4 cycles over 64 packets with the port busy in 5% of cycles, in
+  the unit bench). Both are allowed by the specification.
+- The UL scheduler's unit bench takes `max_pkt_prbs` and a context's
+  liveness in the cycle a start is reported, one cycle after the start. A
+  test that changes the MTU, or frees a context, in the cycle after a start
+  would fail although the RTL is right. No test does so. Its EDF check
+  exempts only the other class's change of eligibility, which is stricter
+  than the specification.
+- The configuration check's rules that count cycles hold while PTP time runs
+  up to 1,953 ppm faster than `clk_i`. Beyond that a set that passed can
+  lose symbols to the play-out rule (`top_prefetch_on_last_beat_fast`, at
+  2,400 ppm).
+- A later alignment drops the symbols that a step skipped from `ABANDONED`
+  (a step with its step cycle at or before `A + 256`, or `CTRL.ENABLE` set
+  with its access at or before `A + 253`), and a set that becomes active
+  while the schedule is stopped during the skip window leaves their number
+  unspecified. Both are written in the specification. The top-level model
+  counts skipped symbols under the active set and does not model that those
+  of a later slot follow a waiting set. The tests that step with a set
+  waiting change only the layer count, so their count does not depend on it.
+- Read from the RTL and not simulated: the ingress makes check 1 against the
+  EtherType and MTU of the set active in the cycle after a frame's first
+  beat, where the specification says the cycle of the first beat. Only a
+  frame whose first beat comes in the cycle before a new set becomes active
+  is affected.
+- The egress assertion `PacketFits` bounds a packet by the package's
+  `MAX_PRB` and not by the build's `MAX_PRB_P`, so at 64 PRBs it is looser
+  than it could be.
 - The proofs leave out the RTL's own assertions, because read_slang defines
   `SYNTHESIS` and the `MFH_ASSERT` macros are then empty. The element proof
   covers the DL buffer only, at 4 banks, and the play-out proof covers
@@ -369,6 +404,11 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   under 40,000 cells, and all six routed with no DRC violation and no
   negative slack. The reset synchronizer and counter sums of `mfh_ts_top`
   are not laid out, and the core has not been laid out as a whole.
+- Time-sync core: the servo reads `STEP_THRESH` and `RATE_LIMIT` in two
+  phases of one sample, and the gains, the asymmetry and the path delay
+  settings as they are in each cycle, so a write during a sample can give it
+  a mix of old and new values. The specification does not say which values
+  a sample uses.
 - Time-sync core: the epoch is a 2-bit count of steps, so an exchange that
   spans four or more steps is not seen as older. With `SYNC_TIMEOUT` at 0, a
   two-step Sync whose Follow_Up is lost stays held, and can pair with the
