@@ -782,6 +782,35 @@ write data register to a macro whose leaf buffer is late. The check against
 the whole block's clock tree has not been made, because the block is not
 laid out whole.
 
+Port hold
+~~~~~~~~~
+
+Laid out alone, a unit sees its neighbours only through the port delays. The
+minimum input delay stands for the earliest a neighbour's flop can change the
+port after the clock edge at the reference flop, and the minimum output
+delay of 0 for a neighbour's flop that captures on the same edge with no hold
+time of its own. The minimum input delay is 30 ps, the smallest clock to QN
+delay of ``DFFHQNx1_ASAP7_75t_R`` in the fast-corner Liberty (32.2 ps at its
+smallest slew and load, 29.7 ps with an ideal clock edge, read in OpenSTA),
+that is a flop that drives the port directly. It had been 312.5 ps, 10% of
+the period, which credited every input path with some 280 ps of hold margin
+that a neighbour's flop does not give.
+
+``syn/timing.tcl`` reports the worst hold slack of the paths that start at
+an input port and of those that end at an output port, at both corners, and
+``make pnr-<instance>`` prints the BC figures beside the unit's own. A
+boundary path between two units is timed in two halves, each against the
+stand-in of the other side, so the pair is safe when both halves pass.
+
+With the 30 ps delay the section table ended routing at -7.8 ps of hold at
+BC, on the path from ``st_req_i`` through one buffer into the write data of
+its descriptor macro (50 ps hold time), which the repair at global route had
+found passing with the 5 ps margin it aimed at. The repair margin
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) is now 20 ps, and the section
+table's second run ended at +8.3 ps. The ingress and the servo of the core
+ran with the 5 ps margin (the servo's was raised to 20 ps during its
+synthesis), and every other unit laid out again ran with 20 ps.
+
 Port reference
 ~~~~~~~~~~~~~~
 
