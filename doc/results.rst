@@ -807,9 +807,8 @@ BC, on the path from ``st_req_i`` through one buffer into the write data of
 its descriptor macro (50 ps hold time), which the repair at global route had
 found passing with the 5 ps margin it aimed at. The repair margin
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) is now 20 ps, and the section
-table's second run ended at +8.3 ps. The ingress and the servo of the core
-ran with the 5 ps margin (the servo's was raised to 20 ps during its
-synthesis), and every other unit laid out again ran with 20 ps.
+table's second run ended at +8.3 ps. The ingress was laid out with the 5 ps
+margin before the change, and every other unit laid out again with 20 ps.
 
 Port reference
 ~~~~~~~~~~~~~~
