@@ -807,8 +807,49 @@ BC, on the path from ``st_req_i`` through one buffer into the write data of
 its descriptor macro (50 ps hold time), which the repair at global route had
 found passing with the 5 ps margin it aimed at. The repair margin
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) is now 20 ps, and the section
-table's second run ended at +8.3 ps. The ingress was laid out with the 5 ps
-margin before the change, and every other unit laid out again with 20 ps.
+table's second run ended at +8.3 ps. The egress and the ingress were laid
+out with the 5 ps margin before the change, and every other unit laid out
+again with 20 ps.
+
+.. list-table:: Hold at the ports of the units laid out with the 30 ps minimum input delay
+   :header-rows: 1
+
+   * - instance
+     - from inputs, WC / BC (ps)
+     - to outputs, WC / BC (ps)
+     - run (minutes)
+   * - ``u_ingress``
+     - +2.5 / +2.3
+     - +112.1 / +45.4
+     - 22
+   * - ``u_sect_table``
+     - +37.6 / +8.3
+     - +111.4 / +41.7
+     - 56
+   * - ``u_playout``
+     - +46.0 / +24.9
+     - +110.1 / +41.3
+     - 10
+   * - ``u_egress``
+     - +11.9 / +6.7
+     - +116.6 / +45.8
+     - 47
+   * - ``u_ul_sched``
+     - +36.0 / +20.2
+     - +106.6 / +39.6
+     - 51
+   * - ``u_pacer``
+     - +43.5 / +23.2
+     - +114.3 / +42.9
+     - 3
+   * - ``ts_u_tx``
+     - +37.3 / +22.0
+     - +107.4 / +41.3
+     - 19
+   * - ``ts_u_servo``
+     - +40.0 / +19.3
+     - +104.6 / +39.3
+     - 36
 
 Port reference
 ~~~~~~~~~~~~~~
@@ -960,7 +1001,7 @@ logic's.
    :header-rows: 1
 
    * - instance
-     - commit
+     - commit, minimum input delay
      - cells
      - macros
      - core (um2)
@@ -970,47 +1011,47 @@ logic's.
      - DRC
      - unrouted
    * - ``u_pacer``
-     - 35e8798
-     - 876
+     - de33183, 30 ps
+     - 877
      - 0
      - 240.2
      - 42.3
-     - +880.0 / +1,572.9
-     - +114.1 / +42.8
+     - +878.5 / +1,569.3
+     - +43.5 / +23.2
      - 0
      - 0
    * - ``u_ingress``
-     - 8c5de50, again at b17d207
-     - 12,541
+     - 3c2220b, 30 ps
+     - 13,184
      - 0
-     - 5,437.1
-     - 44.9
-     - +1,002.4 / +1,072.9
-     - +29.5 / +1.3
+     - 5,521.1
+     - 45.3
+     - +984.8 / +1,067.1
+     - +2.5 / +2.3
      - 0
      - 0
    * - ``u_playout``
-     - 35e8798
-     - 4,616
+     - de33183, 30 ps
+     - 4,623
      - 0
      - 1,256.8
      - 47.7
-     - +1,248.1 / +1,740.1
-     - +57.0 / +14.5
+     - +1,246.0 / +1,737.8
+     - +46.0 / +17.8
      - 0
      - 0
    * - ``u_egress``
-     - 35e8798
-     - 17,702
+     - 1cafe98, 30 ps
+     - 17,820
      - 0
      - 5,979.6
-     - 41.7
-     - +756.9 / +981.0
-     - +47.9 / +11.1
+     - 41.9
+     - +758.6 / +981.9
+     - +11.9 / +6.7
      - 0
      - 0
    * - ``u_ul_ctx``
-     - 35e8798, placed at 35% (12a7f53)
+     - 35e8798, placed at 35% (12a7f53), 312.5 ps
      - 17,688
      - 1
      - 6,701.7
@@ -1020,7 +1061,7 @@ logic's.
      - 0
      - 0
    * - ``u_check``
-     - 35e8798
+     - 35e8798, 312.5 ps
      - 21,712
      - 0
      - 5,481.0
@@ -1030,27 +1071,27 @@ logic's.
      - 0
      - 0
    * - ``u_sect_table``
-     - ebf4c0a
-     - 25,384
+     - de33183, 30 ps
+     - 25,502
      - 1
      - 9,249.4
-     - 40.7
-     - +570.7 / +1,367.2
-     - +56.3 / +15.1
+     - 40.8
+     - +594.8 / +1,381.7
+     - +37.6 / +8.3
      - 0
      - 0
    * - ``u_ul_sched``
-     - b17d207
-     - 36,393
+     - dea42da, 30 ps
+     - 30,624
      - 0
-     - 10,366.7
-     - 40.9
-     - +500.5 / +1,363.3
-     - +44.2 / +6.5
+     - 8,536.6
+     - 42.6
+     - +507.3 / +1,367.4
+     - +36.0 / +17.2
      - 0
      - 0
    * - ``u_regs``
-     - b17d207, placed at 25%
+     - b17d207, placed at 25%, 312.5 ps
      - 28,954
      - 0
      - 11,845.5
@@ -1213,7 +1254,7 @@ The smallest margin is the registers' +194.1 ps setup at WC.
    :header-rows: 1
 
    * - instance
-     - commit
+     - commit, minimum input delay
      - cells
      - macros
      - core (um2)
@@ -1223,7 +1264,7 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - DRC
      - unrouted
    * - ``ts_u_proto``
-     - b17d207
+     - b17d207, 312.5 ps
      - 7,952
      - 0
      - 3,341.6
@@ -1233,7 +1274,7 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - 0
      - 0
    * - ``ts_u_phc``
-     - b17d207
+     - b17d207, 312.5 ps
      - 9,450
      - 0
      - 2,617.8
@@ -1243,17 +1284,17 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - 0
      - 0
    * - ``ts_u_tx``
-     - b17d207
-     - 10,612
+     - de33183, 30 ps
+     - 10,758
      - 0
-     - 6,622.4
-     - 22.4
-     - +1,077.5 / +1,143.9
-     - +35.2 / +1.9
+     - 6,582.9
+     - 23.0
+     - +996.5 / +1,106.7
+     - +37.3 / +18.8
      - 0
      - 0
    * - ``ts_u_rx``
-     - b17d207
+     - b17d207, 312.5 ps
      - 10,691
      - 0
      - 4,237.6
@@ -1263,7 +1304,7 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - 0
      - 0
    * - ``ts_u_regs``
-     - b17d207
+     - b17d207, 312.5 ps
      - 17,566
      - 0
      - 4,833.7
@@ -1273,13 +1314,13 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - 0
      - 0
    * - ``ts_u_servo``
-     - b17d207
-     - 26,784
+     - 3c2220b, 30 ps
+     - 27,444
      - 0
-     - 7,766.5
-     - 43.5
-     - +394.9 / +1,331.7
-     - +37.0 / +4.7
+     - 7,852.4
+     - 43.8
+     - +364.0 / +1,327.7
+     - +40.0 / +18.2
      - 0
      - 0
 
