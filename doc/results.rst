@@ -884,19 +884,19 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - registers clocked earlier
    * - ``u_pacer``
      - ``level_o[0]``
-     - 79.4
-     - 78.5 / 79.5 / 80.5
-     - 33% of 36
+     - 79.2
+     - 78.3 / 79.3 / 80.0
+     - 39% of 36
    * - ``u_playout``
      - ``advance_o``
      - 144.2
-     - 142.3 / 144.9 / 147.1
-     - 25% of 682
+     - 142.3 / 145.0 / 147.1
+     - 23% of 682
    * - ``u_egress``
      - ``ahead_q[0]``
-     - 181.0
-     - 165.8 / 182.9 / 190.9
-     - 24% of 3,141
+     - 181.2
+     - 165.7 / 182.9 / 191.4
+     - 30% of 3,141
    * - ``u_ul_ctx``
      - ``busy_q[0]``
      - 219.2
@@ -909,14 +909,14 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 5% of 971
    * - ``u_sect_table``
      - ``dl_ctx_o[0]``
-     - 226.1
-     - 216.8 / 229.8 / 237.6
-     - 12% of 3,834
+     - 229.5
+     - 217.2 / 232.9 / 240.3
+     - 14% of 3,834
    * - ``u_ul_sched``
-     - ``desc_rd_ctx_o[0]``
-     - 231.2
-     - 212.8 / 224.4 / 233.0
-     - 98% of 2,420
+     - ``class_ctx_q[0]``
+     - 188.3
+     - 183.8 / 191.2 / 200.7
+     - 21% of 2,457
    * - ``u_regs``
      - ``applied_slot_q[0]``
      - 237.6
@@ -934,9 +934,24 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 59% of 5,214
    * - ``u_ingress``
      - ``beat[0]``
-     - 176.5
-     - 171.2 / 188.8 / 202.0
-     - 10% of 4,499
+     - 179.8
+     - 173.4 / 190.7 / 199.3
+     - 13% of 4,499
+   * - ``ts_u_servo``
+     - ``acc_q[0]``
+     - 189.4
+     - 179.1 / 188.7 / 195.1
+     - 61% of 2,861
+   * - ``ts_u_tx``
+     - ``active_q``
+     - 174.8
+     - 164.5 / 174.9 / 184.0
+     - 49% of 1,699
+   * - ``ts_u_rx``
+     - ``first_q``
+     - 177.7
+     - 161.2 / 175.5 / 182.8
+     - 79% of 1,989
 
 In the pacer, the play-out, the egress, the section table and the two units
 read after clock tree synthesis the reference flop is an ordinary leaf,
