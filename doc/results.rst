@@ -2791,3 +2791,25 @@ s) and 4,686 CPU-s: ``make test`` 248 s and 1,618 CPU-s (442 passed, 0
 failed), ``make mutants`` 426 s and 2,597 CPU-s (49 killed, 9 proved
 equivalent, 2 waived), ``make formal`` 436 s and 453 CPU-s (20 passed), the
 other steps 17 s together.
+
+After the repairs of the release (the read-ahead UL scheduler, the
+timebase's step and stop, the check's build bound and clock margin, the
+empty last beat, the servo's enable and the merge's close of a cut frame)
+and 95 more tests, ``.ci/run`` passed on a clean clone of 9cadb25 with an
+empty HOME and ``JOBS=8``, beside two layout runs, a gate-level run and a
+synthesis (load average 28 at the end). It took 814 s (13 min 34 s) and
+3,879 CPU-s: ``make test`` 340 s and 1,491 CPU-s (537 passed, 0 failed),
+``make mutants`` 448 s and 2,082 CPU-s (50 killed, 9 proved equivalent, 1
+waived), ``make formal`` 354 s and 289 CPU-s (20 passed), coverage 99.6% of
+3,647 lines, 98.9% of 1,002 branches and 111 of 111 cover points, and lint
+and elab 10 s together.
+
+On two cores (``env -i HOME=... PATH="$PATH" JOBS=2 nice -n 5 taskset -c
+0,1 bash .ci/run`` on a clean clone of 61f4ccc, which differs from 9cadb25
+in documents only), with three or four layout runs on all eight cores and
+not kept off those two (load average about 12), it passed in 2,914 s (48
+min 34 s) and 4,180 CPU-s: ``make lint`` 8 s, ``make test`` 1,268 s and
+1,591 CPU-s (537 passed, 0 failed), ``make elab`` 4 s, ``make mutants``
+1,621 s and 2,229 CPU-s (50 killed, 9 proved equivalent, 1 waived), ``make
+coverage`` 13 s, and ``make formal`` beside them 538 s and 346 CPU-s (20
+passed).

@@ -230,7 +230,7 @@ Debian packages it needs.
 | DL and UL slot ring models | no error | no error, 201,527 and 39,542 states (the DL ring not rerun in this release) | make model |
 | lines and branches of rtl/ covered (both blocks), and the test plan's cover points | 90%, all | 99.6% of 3,647 lines, 98.9% of 1,002 branches, 111 of 111 cover points | make coverage |
 | planted one-line faults caught (46 rows) | all, at most two waived | 39 killed, 6 proved equivalent (eqy), 1 waived (m41) in `.ci/run` at 9cadb25 | make mutants |
-| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 11 min 31 s and 4,686 CPU-s on 8 idle cores at 64f4084, and in 24 min 19 s and 6,283 CPU-s at b17d207 with two layout runs on six of them; passed in 41 min 29 s and 4,689 CPU-s on 2 cores at 2987f05 (`JOBS=2 nice -n 5 taskset -c 0,1`, layout runs on the other six), 74 min 25 s at 8844c00 on a slower host (see known issues) | .ci/run |
+| `.ci/run`, clean clone, empty HOME | far inside 120 minutes, aim 30 on 8 cores and well under 60 on 2 | passed in 13 min 34 s and 3,879 CPU-s on 8 cores at 9cadb25 beside two layout runs, and in 48 min 34 s and 4,180 CPU-s on 2 cores at 61f4ccc (`JOBS=2 nice -n 5 taskset -c 0,1`, layout runs on all eight cores, see known issues) | .ci/run |
 
 The synthesis, path, layout, proof and mutant figures are in
 `doc/results.rst`, the test plan and the gate-level run in
@@ -368,22 +368,18 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   The pacer check passes a start when some choice of earlier starts within
   their ranges leaves the bucket enough. The unit benches of the scheduler
   and the egress were written by the RTL's authors.
-- CI on two cores depends on the host. `.ci/run` on a clean clone at
-  2987f05 (`env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`,
-  layout runs on the other six cores) passed in 41 min 29 s and 4,689
-  CPU-s: `make test` 985 s and 1,534 CPU-s (442 passed, 0 failed), `make
-  mutants` 1,479 s and 2,696 CPU-s (60 rows: 49 killed, 9 proved
-  equivalent, 2 waived), `make formal` beside them 483 s and 440 CPU-s (20
-  passed), and lint, elab and coverage 25 s together. The same command at
-  8844c00, with 35 fewer tests, took 74 min 25 s and 7,752 CPU-s on a
-  slower host. The difference is mostly the host: the
-  proofs, unchanged since, took 957 CPU-s there against 440 here. On a
-  host of the earlier speed the run may again take over an hour, which is
-  not well under 60. The rows that end in an eqy proof and the rebuild of a
-  unit bench in every killed row are most of the mutant step. On 8 cores, six of them shared with two
-  layout runs, `.ci/run` passed at b17d207 in 24 min 19 s and 6,283 CPU-s
-  (`make test` 602 s and 2,191 CPU-s with 442 passed, `make mutants` 833 s
-  and 3,417 CPU-s, `make formal` 1,096 s and 651 CPU-s).
+- CI on two cores is not well under 60 minutes. `.ci/run` on a clean clone
+  at 61f4ccc (`env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`)
+  passed in 48 min 34 s and 4,180 CPU-s, with layout runs on all eight
+  cores and not kept off its two (load average about 12): `make test`
+  1,268 s and 1,591 CPU-s (537 passed, 0 failed), `make mutants` 1,621 s
+  and 2,229 CPU-s (60 rows: 50 killed, 9 proved equivalent, 1 waived),
+  `make formal` beside them 538 s and 346 CPU-s (20 passed), and lint,
+  elab and coverage 25 s together. An earlier run at 8844c00 took 74 min 25
+  s on a slower host, so a slow two-core host may take over an hour. The
+  rows that end in an eqy proof and the rebuild of a unit bench in every
+  killed row are most of the mutant step. On 8 cores, beside two layout
+  runs, `.ci/run` passed at 9cadb25 in 13 min 34 s and 3,879 CPU-s.
 - The eqy proofs of equivalent mutants are bounded at depth 2 from reset.
   The sat strategy at that depth passed planted faults on registers without
   reset in the ingress and the UL contexts, so m50, m52 and m53 now use the
