@@ -178,7 +178,7 @@ A mutant row builds and runs the benches of its target one at a time, those
 that read the mutated file first, and stops at its first failing test. The
 unmutated result of each target is taken from `make test` when no file has
 changed since (`doc/results.rst`, CI run time). On two cores `.ci/run` took
-41 min 29 s (measured with `env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`
+48 min 34 s (measured with `env -i ... JOBS=2 nice -n 5 taskset -c 0,1 bash .ci/run`
 on a clean clone, see known issues).
 
 | target | what it does |
