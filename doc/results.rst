@@ -984,33 +984,19 @@ unrouted net and no negative setup or hold slack at WC and BC.
 
 The units below have finished, at the commit given, with the port delays
 referred to the unit's own clock (``make pnr-<instance>``, figures as
-``make pnr-table`` prints them). The pacer and the play-out were laid out
-again on the current RTL, with the hold uncertainty of 20 ps described below,
-and the play-out gave the same figures as its run at eee0766. The ingress's
-RTL has not changed since its run. It was laid out again at b17d207 for its
-reference latency and gave the same figures.
+``make pnr-table`` prints them). The second column gives the minimum input
+delay the run had (Port hold). Every unit whose RTL changed in this release
+(the ingress, the configuration check, the registers and the UL scheduler)
+was laid out again, and so were the pacer, the play-out, the egress and the
+section table, whose RTL did not change, for their hold at the ports. The
+copies laid out differ from the release in documents only, or, for the
+egress and the ingress, in RTL of other units. The runs went three or four
+at a time on eight cores, ``SYN_CORES`` 2 or 3 each.
 
-The UL scheduler finished in its first run, at b17d207. Clock tree synthesis
-found no hold violation, global route left +459.4 ps setup and +7.5 ps hold
-with no hold buffers and no overflow, and detailed route took 54 minutes and
-seven iterations (11,833 violations after the first, none after the last)
-at a peak of 11.5 GB, beside the registers' run.
-
-The registers finished in their third run, at b17d207. The first, at
-35e8798, reached detailed route (+13.5 ps setup and +19.6 ps hold at global
-route) and was stopped for machine time. The second, at ebf4c0a, ended
-detailed route with no violation, and its results were lost when the
-machine was restarted before the final timing report. In the third, the
-detailed route beside the UL scheduler's was stopped in its third iteration
-with 833 violations left, when the machine had 1.2 GB of memory free, and
-was run again from the routed guides of global route once the UL
-scheduler's had finished. It then took 43 minutes at a peak of 11.2 GB.
-Its worst setup path at WC, +40.7 ps and the smallest margin of any finished
-unit, runs from the reset input to ``pready_o``, which is the reset input
-itself (the registers are ready whenever they are out of reset). The flow
-takes it from the far end of the reset's buffer tree, nine buffers deep,
-where a direct buffer would do, so the margin is the flow's and not the
-logic's.
+The UL scheduler, now reading sections ahead, finished in 51 minutes, its
+detailed route in 31 minutes at a peak of 9.3 GB. The section table missed
+in its first run, at -7.8 ps of hold at BC on an input into its descriptor
+macro (Port hold), and passed in its second with the 20 ps repair margin.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
