@@ -834,6 +834,10 @@ again with 20 ps.
      - +11.9 / +6.7
      - +116.6 / +45.8
      - 47
+   * - ``u_check``
+     - +32.3 / +17.4
+     - +131.4 / +51.5
+     - 42
    * - ``u_ul_sched``
      - +36.0 / +20.2
      - +106.6 / +39.6
@@ -842,10 +846,22 @@ again with 20 ps.
      - +43.5 / +23.2
      - +114.3 / +42.9
      - 3
+   * - ``ts_u_phc``
+     - +37.0 / +22.9
+     - +105.9 / +39.4
+     - 24
+   * - ``ts_u_rx``
+     - +36.3 / +19.4
+     - +102.4 / +38.0
+     - 25
    * - ``ts_u_tx``
      - +37.3 / +22.0
      - +107.4 / +41.3
      - 19
+   * - ``ts_u_proto``
+     - +32.2 / +16.4
+     - +109.8 / +40.8
+     - 21
    * - ``ts_u_servo``
      - +40.0 / +19.3
      - +104.6 / +39.3
@@ -904,9 +920,9 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 95% of 2,524
    * - ``u_check``
      - ``active_diff_q[0]``
-     - 155.6
-     - 153.7 / 163.1 / 171.3
-     - 5% of 971
+     - 158.4
+     - 156.0 / 159.7 / 167.2
+     - 22% of 999
    * - ``u_sect_table``
      - ``dl_ctx_o[0]``
      - 229.5
@@ -952,6 +968,16 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 177.7
      - 161.2 / 175.5 / 182.8
      - 79% of 1,989
+   * - ``ts_u_phc``
+     - ``epoch_o[0]``
+     - 127.1
+     - 125.6 / 128.8 / 134.1
+     - 24% of 629
+   * - ``ts_u_proto``
+     - ``await_follow_up_o``
+     - 164.5
+     - 158.3 / 164.5 / 168.7
+     - 50% of 2,389
 
 In the pacer, the play-out, the egress, the section table and the two units
 read after clock tree synthesis the reference flop is an ordinary leaf,
@@ -1062,13 +1088,13 @@ macro (Port hold), and passed in its second with the 20 ps repair margin.
      - 0
      - 0
    * - ``u_check``
-     - 35e8798, 312.5 ps
-     - 21,712
+     - de33183, 30 ps
+     - 23,247
      - 0
-     - 5,481.0
-     - 43.2
-     - +529.6 / +1,100.0
-     - +50.9 / +9.7
+     - 5,929.6
+     - 42.9
+     - +365.4 / +1,082.4
+     - +32.3 / +17.4
      - 0
      - 0
    * - ``u_sect_table``
@@ -1247,9 +1273,11 @@ unit of the core was placed. Both units routed at these densities (below).
 
 All six units have finished (``make pnr-ts_<instance>``, figures as ``make
 pnr-table`` prints them), each with no router DRC violation, no unrouted net
-and no negative setup or hold slack at WC and BC. They ran two at a time on
-a copy of b17d207, in 18 to 37 minutes each, after the scheduler's units.
-The smallest margin is the registers' +194.1 ps setup at WC.
+and no negative setup or hold slack at WC and BC. The units laid out again
+in this release, with the 30 ps minimum input delay, ran beside the
+scheduler's in 19 to 36 minutes each, and their hold at the ports is in the
+table under Port hold. A row with 312.5 ps in its second column is from the
+earlier run on a copy of b17d207.
 
 .. list-table:: Finished layouts of the time-sync core
    :header-rows: 1
@@ -1265,23 +1293,23 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - DRC
      - unrouted
    * - ``ts_u_proto``
-     - b17d207, 312.5 ps
-     - 7,952
+     - de33183, 30 ps
+     - 9,266
      - 0
      - 3,341.6
-     - 43.9
-     - +971.7 / +1,091.5
-     - +38.7 / +7.6
+     - 46.8
+     - +971.4 / +1,091.2
+     - +32.2 / +16.4
      - 0
      - 0
    * - ``ts_u_phc``
-     - b17d207, 312.5 ps
-     - 9,450
+     - de33183, 30 ps
+     - 9,600
      - 0
      - 2,617.8
-     - 43.2
-     - +260.5 / +1,292.4
-     - +40.7 / +6.6
+     - 43.6
+     - +257.5 / +1,288.7
+     - +37.0 / +19.1
      - 0
      - 0
    * - ``ts_u_tx``
@@ -1295,13 +1323,13 @@ The smallest margin is the registers' +194.1 ps setup at WC.
      - 0
      - 0
    * - ``ts_u_rx``
-     - b17d207, 312.5 ps
-     - 10,691
+     - de33183, 30 ps
+     - 11,189
      - 0
      - 4,237.6
-     - 37.9
-     - +544.6 / +1,413.9
-     - +37.6 / +7.0
+     - 38.8
+     - +545.5 / +1,415.5
+     - +36.3 / +19.4
      - 0
      - 0
    * - ``ts_u_regs``
