@@ -979,19 +979,15 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 158.3 / 164.5 / 168.7
      - 50% of 2,389
 
-In the pacer, the play-out, the egress, the section table and the two units
-read after clock tree synthesis the reference flop is an ordinary leaf,
-within 4 ps of the median. In the UL contexts it is among the last 5% of the
-leaves, 10.0 ps after the median, in the UL scheduler among the last 2%, 6.8
-ps after it, and in the configuration check among the first 5%, 7.5 ps
-before it. Their trees are balanced to 21.5 ps, 20.2 ps and 17.6 ps from the
-first leaf to the last, so the port delays are referred to a clock within 19
-ps of every flop of the unit, against 50 ps of uncertainty on every path, and
-the references were kept. In the ingress the reference is among the first
-10% of the leaves, 12.3 ps before the median, in a tree spread over 30.8 ps,
-so it is within 25.5 ps of every flop of the unit, and in the registers
-among the last 12%, 7.2 ps after the median, in a tree spread over 31.1 ps,
-so within 25.1 ps of every flop. Both were kept as well. In the uplink buffer the smallest and the largest latency are both
+In every unit laid out in this release but the ingress, and in the two
+units read after clock tree synthesis, the reference flop is an ordinary
+leaf, within 3.4 ps of the median. In the ingress it is among the first 13%
+of the leaves, 10.9 ps before the median, in a tree spread over 25.9 ps, so
+it is within 19.5 ps of every flop of the unit, against 50 ps of uncertainty
+on every path, and it was kept. In the earlier runs of the UL contexts and
+the registers it is 10.0 ps and 7.2 ps after the median, in trees spread over
+21.5 ps and 31.1 ps, so within 19 ps and 25.1 ps of every flop, and both
+were kept as well. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
