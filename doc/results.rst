@@ -838,6 +838,10 @@ again with 20 ps.
      - +32.3 / +17.4
      - +131.4 / +51.5
      - 42
+   * - ``u_regs``
+     - +47.0 / +23.0
+     - +113.1 / +42.0
+     - 60
    * - ``u_ul_sched``
      - +36.0 / +20.2
      - +106.6 / +39.6
@@ -866,6 +870,10 @@ again with 20 ps.
      - +40.0 / +19.3
      - +104.6 / +39.3
      - 36
+   * - ``ts_u_regs``
+     - +36.6 / +19.0
+     - +74.8 / +37.9
+     - 37
 
 Port reference
 ~~~~~~~~~~~~~~
@@ -935,9 +943,9 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 21% of 2,457
    * - ``u_regs``
      - ``applied_slot_q[0]``
-     - 237.6
-     - 212.5 / 230.4 / 243.6
-     - 88% of 3,374
+     - 235.8
+     - 218.2 / 229.7 / 248.4
+     - 87% of 3,374
    * - ``u_timebase`` (after clock tree synthesis)
      - ``align_left_q[0]``
      - 304.9
@@ -978,16 +986,22 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 164.5
      - 158.3 / 164.5 / 168.7
      - 50% of 2,389
+   * - ``ts_u_regs``
+     - ``cfg_o[0]``
+     - 177.2
+     - 167.5 / 174.3 / 180.4
+     - 79% of 2,327
 
-In every unit laid out in this release but the ingress, and in the two
-units read after clock tree synthesis, the reference flop is an ordinary
-leaf, within 3.4 ps of the median. In the ingress it is among the first 13%
-of the leaves, 10.9 ps before the median, in a tree spread over 25.9 ps, so
-it is within 19.5 ps of every flop of the unit, against 50 ps of uncertainty
-on every path, and it was kept. In the earlier runs of the UL contexts and
-the registers it is 10.0 ps and 7.2 ps after the median, in trees spread over
-21.5 ps and 31.1 ps, so within 19 ps and 25.1 ps of every flop, and both
-were kept as well. In the uplink buffer the smallest and the largest latency are both
+In every unit laid out in this release but the ingress and the registers,
+and in the two units read after clock tree synthesis, the reference flop is
+an ordinary leaf, within 3.4 ps of the median. In the ingress it is among
+the first 13% of the leaves, 10.9 ps before the median, in a tree spread
+over 25.9 ps, so it is within 19.5 ps of every flop of the unit, against 50
+ps of uncertainty on every path. In the registers it is among the last 13%,
+6.1 ps after the median, in a tree spread over 30.2 ps, so within 17.6 ps of
+every flop. Both were kept. In the earlier run of the UL contexts it is
+10.0 ps after the median, in a tree spread over 21.5 ps, so within 19 ps of
+every flop, and it was kept as well. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -1019,6 +1033,13 @@ The UL scheduler, now reading sections ahead, finished in 51 minutes, its
 detailed route in 31 minutes at a peak of 9.3 GB. The section table missed
 in its first run, at -7.8 ps of hold at BC on an input into its descriptor
 macro (Port hold), and passed in its second with the 20 ps repair margin.
+
+The registers finished in 60 minutes, placed at 25%. Their worst setup path
+at WC, +47.0 ps and the smallest margin of any finished unit, runs from the
+reset input to ``pready_o``, which is the reset input itself (the registers
+are ready whenever they are out of reset). The flow takes it from the far
+end of the reset's buffer tree, where a direct buffer would do, so the
+margin is the flow's and not the logic's.
 
 .. list-table:: Finished layouts at 64 PRBs
    :header-rows: 1
@@ -1114,13 +1135,13 @@ macro (Port hold), and passed in its second with the 20 ps repair margin.
      - 0
      - 0
    * - ``u_regs``
-     - b17d207, placed at 25%, 312.5 ps
-     - 28,954
+     - de33183, 30 ps
+     - 28,972
      - 0
      - 11,845.5
-     - 28.7
-     - +40.7 / +563.7
-     - +65.5 / +17.6
+     - 28.6
+     - +47.0 / +609.1
+     - +47.0 / +21.4
      - 0
      - 0
 
@@ -1329,13 +1350,13 @@ earlier run on a copy of b17d207.
      - 0
      - 0
    * - ``ts_u_regs``
-     - b17d207, 312.5 ps
-     - 17,566
+     - de33183, 30 ps
+     - 18,138
      - 0
      - 4,833.7
-     - 45.7
-     - +194.1 / +661.7
-     - +60.0 / +15.9
+     - 46.6
+     - +180.2 / +650.8
+     - +36.6 / +18.0
      - 0
      - 0
    * - ``ts_u_servo``
