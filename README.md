@@ -221,7 +221,7 @@ Debian packages it needs.
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
-| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12 (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_ul_ctx`, `u_check`, `u_sect_table`, `u_ul_sched`, `u_regs`); missed after two attempts each: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes (known issues) | make pnr |
+| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12: 8 laid out again with the 30 ps minimum input delay (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_sect_table`, `u_ul_sched`, `u_check`, `u_regs`), setup at least +47.0 ps and hold at least +2.3 ps over both corners, and `u_ul_ctx` from its earlier run with 312.5 ps; missed after two attempts each: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes (known issues) | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,926 cycles, 24 precoder and 2 UL beats checked | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
@@ -262,7 +262,7 @@ synth-units`).
 | largest flop array | at most 4,096 bits | 812 bits (register configuration) | make synth-ts |
 | every layout unit of the core under 40,000 cells | all 6 | all 6, the largest the servo with 23,185 cells alone | make synth-ts-units, make pnr-synth-ts_u_servo |
 | paths between flops through two or more layout units | none | none (6 before the PHC took over the servo's step checks) | make synth-ts-paths |
-| every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | all 6 (`ts_u_proto`, `ts_u_phc`, `ts_u_tx`, `ts_u_rx`, `ts_u_regs`, `ts_u_servo`), setup at least +194.1 ps and hold at least +1.9 ps over both corners | make pnr |
+| every layout unit of the core routed, no DRC, no negative setup or hold slack at WC and BC | all 6 units | all 6, laid out again with the 30 ps minimum input delay, setup at least +180.2 ps and hold at least +16.4 ps over both corners | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_ts_one_exchange`, control outputs known from cycle 4 (in reset), 536 cycles | make gls-ts |
 | PHC nanoseconds below 10^9, time rising except in step cycles, step bit exactly then | proved | proved, unbounded (k-induction) | make formal-ts-phc |
 | TX merge loses, duplicates or reorders no egress beat, no Delay_Req inside a frame, a frame cut by the scheduler's reset closed by a discard beat | proved | proved, unbounded (k-induction, depth 6) | make formal-ts-tx |
@@ -282,20 +282,27 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 
 ## Known issues
 
-- `make pnr` has completed for nine units of twelve (the pacer, the
-  ingress, the play-out, the egress, the UL contexts, the registers, the
-  configuration check, the section table and the UL scheduler, each with no
-  DRC violation, no unrouted net and no negative slack), so the release
-  criterion of a routed layout of every unit is not met. Three units missed
-  after two attempts each, all in detailed route with setup and hold closed
-  at global route. The uplink buffer (+918.2 ps, +5.1 ps at 33e05ae) was
-  killed out of memory at 12.8 GB. The timebase (+526.3 ps, +5.9 ps at
-  33e05ae) was stopped in its second pass with 2,736 violations left after
-  two hours. The downlink buffer at 8 lanes (+909.5 ps, +18.0 ps at
-  35e8798) was stopped at 20% of its first pass at 17.2 GB and rising,
-  before it took the machine's memory. Each needs a machine with the memory
-  for its detailed route alone. Timing of the whole block is known only from
-  `make synth`, with ideal clocks and wires (`doc/results.rst`, Layout).
+- `make pnr` has completed for nine units of twelve, so the release
+  criterion of a routed layout of every unit is not met. Eight were laid out
+  again on the release RTL with the 30 ps minimum input delay (the pacer,
+  the ingress, the play-out, the egress, the section table, the UL
+  scheduler, the configuration check and the registers), each with no DRC
+  violation, no unrouted net and no negative slack. The UL contexts, whose
+  RTL did not change, have only their earlier layout with a minimum input
+  delay of 312.5 ps, so their input hold against a real launch is not known.
+  Three units missed after two attempts each, all in detailed route with
+  setup and hold closed at global route, and were not laid out again. The
+  uplink buffer (+918.2 ps, +5.1 ps at 33e05ae) was killed out of memory at
+  12.8 GB. The timebase (+526.3 ps, +5.9 ps at 33e05ae, before this
+  release's changes to its step and stop handling) was stopped in its
+  second pass with 2,736 violations left after two hours. The downlink
+  buffer at 8 lanes (+909.5 ps, +18.0 ps at 35e8798) was stopped at 20% of
+  its first pass at 17.2 GB and rising. Each needs a machine with the
+  memory for its detailed route alone. Timing of the whole block is known
+  only from `make synth`, with ideal clocks and wires (`doc/results.rst`,
+  Layout). A path between two units is timed in two halves, each against
+  the port delays that stand in for the other side (`doc/results.rst`,
+  Port hold), and the block has not been timed as a whole.
 - The registers have 40,602 cells at 64 PRBs, over the 40,000 of a layout
   unit, so the configuration check (`u_check`, 20,007 cells) is laid out
   apart from the rest of the registers (`u_regs`, 20,595 cells), which are
