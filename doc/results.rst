@@ -1206,7 +1206,10 @@ while the timebase's detailed route held 10 GB. The unit needs a machine
 with the memory for its detailed route alone.
 
 The downlink buffer's run is from the earlier RTL and port delays, and the
-unit has changed since (the ring's allocation answer).
+unit has changed since (the ring's allocation answer). The timebase's run is
+from the RTL before this release's mends of a step or a stop during an
+alignment, and all three ran with the earlier minimum input delay of
+312.5 ps. None of them was laid out again in this release.
 
 Time-sync core
 ~~~~~~~~~~~~~~
