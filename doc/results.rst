@@ -495,10 +495,10 @@ table and the figures below, and fails on negative setup slack at WC, a flop
 array over 4,096 bits, a latch or a figure it cannot read. The core has no
 macros. Its units are kept as modules of their own, as in ``mfh_top``.
 
-We ran ``make synth-ts SYN_CORES=2`` on the final tree of the core, with the
-merge's output registers reset and the servo's step checked in the PHC,
-beside two layout runs at a load average of about 9. It took 7 min 19 s,
-6 min 14 s of it in Yosys. The figures below are from that run.
+We ran ``make synth-ts SYN_CORES=2`` on the release RTL of the core, with
+the merge's close of a cut frame and the servo's enable rule, beside two
+layout runs and the helpers' test runs. The figures below are from that run.
+Hold is reported with ideal clocks and is repaired in layout.
 
 .. list-table:: make synth-ts
    :header-rows: 1
@@ -506,19 +506,19 @@ beside two layout runs at a load average of about 9. It took 7 min 19 s,
    * - figure
      - value
    * - standard cells
-     - 72,004
+     - 72,476
    * - standard-cell area
-     - 10,337.6 um2
+     - 10,404.3 um2
    * - flops
-     - 11,910
+     - 11,900
    * - worst setup slack at WC
      - +612.3 ps
    * - worst hold slack at WC
-     - +47.2 ps
+     - -15.4 ps
    * - worst setup slack at BC
      - +923.2 ps
    * - worst hold slack at BC
-     - +10.8 ps
+     - -5.9 ps
 
 .. list-table:: Units of the time-sync core (make synth-ts)
    :header-rows: 1
@@ -529,8 +529,8 @@ beside two layout runs at a load average of about 9. It took 7 min 19 s,
      - flops
      - largest flop array (bits)
    * - ``mfh_ts_phc`` (``u_phc``)
-     - 8,276
-     - 1,041.5
+     - 8,625
+     - 1,081.0
      - 629
      - ``group_q``, 192
    * - ``mfh_ts_proto`` (``u_proto``)
@@ -544,24 +544,24 @@ beside two layout runs at a load average of about 9. It took 7 min 19 s,
      - 2,327
      - ``cfg_q``, 812
    * - ``mfh_ts_rx`` (``u_rx``)
-     - 9,791
-     - 1,484.2
+     - 9,869
+     - 1,492.2
      - 1,989
      - ``record_hdr_q``, 480
    * - ``mfh_ts_servo`` (``u_servo``)
-     - 23,359
-     - 3,133.4
-     - 2,876
+     - 23,697
+     - 3,167.8
+     - 2,861
      - ``queue_q``, 708
    * - ``mfh_ts_tx`` (``u_tx``)
-     - 9,048
-     - 1,331.9
-     - 1,698
+     - 8,747
+     - 1,315.0
+     - 1,699
      - ``out_data_q``, 512
    * - ``mfh_ts_top`` (own logic)
-     - 407
-     - 47.7
-     - 2
+     - 415
+     - 49.4
+     - 6
      - ``u_rst_sync.sync_q``, 2
 
 As in ``mfh_top``, the worst setup path is the APB read multiplexer of the
@@ -569,8 +569,8 @@ registers, from ``paddr_i`` to ``prdata_o`` between the 30% port budgets. The
 PHC's count and step loop, with the epoch and ``STEP_EN`` checks of the
 servo's step in its step select, closes on its own with +1,372.8 ps into the
 seconds and +1,475.4 ps into the nanoseconds at WC. We read these two
-figures from the same netlist with a one-off OpenSTA query, which is not part
-of the target.
+figures with a one-off OpenSTA query, which is not part of the target, from
+the netlist of an earlier run whose PHC RTL is the same.
 
 Layout
 ------
@@ -1214,7 +1214,7 @@ alignment, and all three ran with the earlier minimum input delay of
 Time-sync core
 ~~~~~~~~~~~~~~
 
-The core has 72,004 cells (``make synth-ts``), over the 40,000 of one
+The core has 72,476 cells (``make synth-ts``), over the 40,000 of one
 layout, so ``make pnr`` lays it out unit by unit as well, from the same
 ``syn/config.mk`` and ``syn/constraints.sdc``. Each of its six units is a
 layout unit of its own. Both blocks have a ``u_regs``, so the core's layout

@@ -1477,11 +1477,10 @@ unknown checks mean something only in the gate-level run.
      - result
      - time
    * - ``make gls``, ``gls_one_symbol`` on the 64-PRB netlist of the
-       release RTL (268,001 cells from ``make synth-units``)
-     - pass, control outputs known from cycle 13, 5,927 cycles, 24 of 24
+       release RTL (260,674 cells from ``make synth-units``)
+     - pass, control outputs known from cycle 13, 5,926 cycles, 24 of 24
        precoder beats and 2 of 2 UL beats as expected
-     - 2,197 s, 89 s of it to build, on two cores shared with two layout
-       runs
+     - 961 s, 53 s of it to build, beside three layout runs
    * - ``make gls-rtl``, the same bench on the RTL
      - pass
      - under 2 min with the Verilator build
@@ -2170,7 +2169,7 @@ Gate-level run of the core
 
 ``make gls-ts`` runs one case, ``gls_ts_one_exchange``, on the netlist that
 ``make synth-ts`` writes (``build/syn_ts/results/asap7/mfh_ts_top/base/1_2_yosys.v``,
-72,004 cells) in Icarus Verilog, started from X, with the ASAP7 RVT cell
+72,476 cells) in Icarus Verilog, started from X, with the ASAP7 RVT cell
 models of ``make gls``. The core has no macros. ``make gls-ts-rtl`` runs the
 same testbench (``dv/gls/mfh_gls_ts_tb.sv``) on the RTL in Verilator, where it
 is two-state, so its unknown checks mean something only in the gate-level
@@ -2242,11 +2241,11 @@ two, and the TX latency subtracted instead of added. The first failed on
      - result
      - time
    * - ``make gls-ts``, ``gls_ts_one_exchange`` on the netlist of
-       ``make synth-ts`` (72,004 cells)
+       ``make synth-ts`` (72,476 cells)
      - pass, 536 cycles, every control output known from cycle 4 (reset
        released in cycle 13), servo step 30 cycles after the Sync's last
        beat
-     - 76 s, 18 s of it to build, beside two layout runs
+     - 56 s, 14 s of it to build, beside two layout runs
    * - ``make gls-ts-rtl``, the same bench on the RTL
      - pass, 536 cycles
      - about 1 min with the Verilator build

@@ -396,7 +396,7 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 - The gate-level run is zero-delay on the netlist of `make synth-units`,
   before placement, with no clock tree, hold buffers or SDF timing. It runs
   one small case (2 layers by 2 PRBs, one UL packet) at `MAX_PRB_P = 64`,
-  and took 37 minutes on a loaded machine after its synthesis. Its SRAM models drive X
+  and took 16 minutes beside three layout runs after its synthesis. Its SRAM models drive X
   on read data after a write, because the Liberty does not say what the
   macro shows then. The core's run (`make gls-ts`) is zero-delay on the
   netlist of `make synth-ts` in the same way, and runs one exchange without
