@@ -497,7 +497,7 @@ macros. Its units are kept as modules of their own, as in ``mfh_top``.
 
 We ran ``make synth-ts SYN_CORES=2`` on the release RTL of the core, with
 the merge's close of a cut frame and the servo's enable rule, beside two
-layout runs and the helpers' test runs. The figures below are from that run.
+layout runs and several test runs. The figures below are from that run.
 Hold is reported with ideal clocks and is repaired in layout.
 
 .. list-table:: make synth-ts
