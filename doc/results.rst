@@ -834,6 +834,10 @@ again with 20 ps.
      - +11.9 / +6.7
      - +116.6 / +45.8
      - 47
+   * - ``u_ul_ctx``
+     - +26.9 / +6.8
+     - +99.2 / +31.9
+     - 34
    * - ``u_check``
      - +32.3 / +17.4
      - +131.4 / +51.5
@@ -924,7 +928,7 @@ LATENCY_STAGE=4_cts``) and are marked so.
    * - ``u_ul_ctx``
      - ``busy_q[0]``
      - 219.2
-     - 200.4 / 209.2 / 221.9
+     - 200.1 / 208.8 / 224.6
      - 95% of 2,524
    * - ``u_check``
      - ``active_diff_q[0]``
@@ -992,16 +996,17 @@ LATENCY_STAGE=4_cts``) and are marked so.
      - 167.5 / 174.3 / 180.4
      - 79% of 2,327
 
-In every unit laid out in this release but the ingress and the registers,
+In every unit laid out in this release but the ingress, the registers and
+the UL contexts,
 and in the two units read after clock tree synthesis, the reference flop is
 an ordinary leaf, within 3.4 ps of the median. In the ingress it is among
 the first 13% of the leaves, 10.9 ps before the median, in a tree spread
 over 25.9 ps, so it is within 19.5 ps of every flop of the unit, against 50
 ps of uncertainty on every path. In the registers it is among the last 13%,
 6.1 ps after the median, in a tree spread over 30.2 ps, so within 17.6 ps of
-every flop. Both were kept. In the earlier run of the UL contexts it is
-10.0 ps after the median, in a tree spread over 21.5 ps, so within 19 ps of
-every flop, and it was kept as well. In the uplink buffer the smallest and the largest latency are both
+every flop. In the UL contexts it is among the last 5%, 10.4 ps after the
+median, in a tree spread over 24.5 ps, so within 19.1 ps of every flop. All
+three were kept. In the uplink buffer the smallest and the largest latency are both
 macro clock pins, whose tree is built apart from the flops'. The reference
 is therefore left as it is.
 
@@ -1023,8 +1028,9 @@ referred to the unit's own clock (``make pnr-<instance>``, figures as
 ``make pnr-table`` prints them). The second column gives the minimum input
 delay the run had (Port hold). Every unit whose RTL changed in this release
 (the ingress, the configuration check, the registers and the UL scheduler)
-was laid out again, and so were the pacer, the play-out, the egress and the
-section table, whose RTL did not change, for their hold at the ports. The
+was laid out again, and so were the pacer, the play-out, the egress, the
+section table and the UL contexts, whose RTL did not change, for their hold
+at the ports. The
 copies laid out differ from the release in documents only, or, for the
 egress and the ingress, in RTL of other units. The runs went three or four
 at a time on eight cores, ``SYN_CORES`` 2 or 3 each.
@@ -1095,13 +1101,13 @@ margin is the flow's and not the logic's.
      - 0
      - 0
    * - ``u_ul_ctx``
-     - 35e8798, placed at 35% (12a7f53), 312.5 ps
-     - 17,688
+     - de33183, 30 ps
+     - 18,063
      - 1
      - 6,701.7
-     - 39.8
-     - +536.9 / +974.5
-     - +43.1 / +8.5
+     - 40.2
+     - +540.2 / +955.1
+     - +26.9 / +6.8
      - 0
      - 0
    * - ``u_check``

@@ -221,7 +221,7 @@ Debian packages it needs.
 | worst setup slack at the slow corner, full size, after synthesis | 0 or more | +542.9 ps | make synth |
 | largest flop array | at most 4,096 bits | 3,078 bits (CTB read buffer) | make synth |
 | paths between flops through two or more layout units | none | none (65 before the downlink was registered, 198 before the uplink) | make synth-paths |
-| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12: 8 laid out again with the 30 ps minimum input delay (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_sect_table`, `u_ul_sched`, `u_check`, `u_regs`), setup at least +47.0 ps and hold at least +2.3 ps over both corners, and `u_ul_ctx` from its earlier run with 312.5 ps; missed after two attempts each: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes (known issues) | make pnr |
+| every layout unit routed, no DRC, no negative setup or hold slack at WC and BC | all 12 units | 9 of 12, all laid out again with the 30 ps minimum input delay (`u_pacer`, `u_ingress`, `u_playout`, `u_egress`, `u_sect_table`, `u_ul_ctx`, `u_ul_sched`, `u_check`, `u_regs`), setup at least +47.0 ps and hold at least +2.3 ps over both corners; missed after two attempts each: `u_ul_ctb`, `u_timebase`, `u_dl_ctb` at 8 lanes (known issues) | make pnr |
 | netlist from X: control outputs known after reset, one top-level case passes | pass | pass: `gls_one_symbol` at MAX_PRB_P = 64, control outputs known from cycle 13, 5,926 cycles, 24 precoder and 2 UL beats checked | make gls |
 | skew and address functions conflict-free and injective | proved | proved at full size | make formal-ctb |
 | nothing lost or duplicated through the DL buffer, 4 banks, 4 layers, 8 elements | proved | proved, unbounded (k-induction, depth 6) | make formal-ctb |
@@ -283,14 +283,12 @@ and the gate-level run of the core in `doc/test_plan.rst`.
 ## Known issues
 
 - `make pnr` has completed for nine units of twelve, so the release
-  criterion of a routed layout of every unit is not met. Eight were laid out
-  again on the release RTL with the 30 ps minimum input delay (the pacer,
-  the ingress, the play-out, the egress, the section table, the UL
-  scheduler, the configuration check and the registers), each with no DRC
-  violation, no unrouted net and no negative slack. The UL contexts, whose
-  RTL did not change, have only their earlier layout with a minimum input
-  delay of 312.5 ps, so their input hold against a real launch is not known.
-  Three units missed after two attempts each, all in detailed route with
+  criterion of a routed layout of every unit is not met. All nine were laid
+  out again on the release RTL with the 30 ps minimum input delay (the
+  pacer, the ingress, the play-out, the egress, the section table, the UL
+  contexts, the UL scheduler, the configuration check and the registers),
+  each with no DRC violation, no unrouted net and no negative slack. Three
+  units missed after two attempts each, all in detailed route with
   setup and hold closed at global route, and were not laid out again. The
   uplink buffer (+918.2 ps, +5.1 ps at 33e05ae) was killed out of memory at
   12.8 GB. The timebase (+526.3 ps, +5.9 ps at 33e05ae, before this
