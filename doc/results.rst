@@ -1030,10 +1030,9 @@ delay the run had (Port hold). Every unit whose RTL changed in this release
 (the ingress, the configuration check, the registers and the UL scheduler)
 was laid out again, and so were the pacer, the play-out, the egress, the
 section table and the UL contexts, whose RTL did not change, for their hold
-at the ports. The
-copies laid out differ from the release in documents only, or, for the
-egress and the ingress, in RTL of other units. The runs went three or four
-at a time on eight cores, ``SYN_CORES`` 2 or 3 each.
+at the ports. Each copy laid out holds the release RTL of its unit and
+differs from the release only in other units and in documents. The runs
+went three or four at a time on eight cores, ``SYN_CORES`` 2 or 3 each.
 
 The UL scheduler, now reading sections ahead, finished in 51 minutes, its
 detailed route in 31 minutes at a peak of 9.3 GB. The section table missed
