@@ -478,8 +478,9 @@ A symbol that breaks one of them is abandoned and counted.
 
 - Order. A symbol any of whose five instants lies at or before the same
   instant of the symbol scheduled just before it is skipped by the timebase.
-- Slot. A symbol whose window opens while the DL slot at the ring pointer is
-  not FREE gets no slot. Its packets are then late.
+- Slot. A symbol whose window opens in cycle ``w`` gets no slot when the DL
+  slot at the ring pointer is not FREE in cycle ``w - 1``. Its packets are
+  then late.
 - Play-out. A symbol whose prefetch cycle comes at or before the cycle of
   the last beat of the previous play-out is abandoned at its prefetch, and
   its slot goes to CLEAR.
@@ -589,7 +590,7 @@ first that fails decides the outcome.
    section id, or does not contain the packet's PRB range is unmatched. A
    U-plane packet that starts below the section's next PRB is a duplicate.
 
-Check 1 uses the EtherType and MTU of the set active in the cycle of
+Check 1 uses the EtherType and MTU of the set active in the cycle after
 the frame's first beat. They are not part of a symbol's snapshot, so after a
 commit that lowers the MTU the last symbols of the old set see the new limit.
 
@@ -853,20 +854,37 @@ A packet starts in cycle ``t`` (block time ``T``) only when all of these hold.
 ``UL_START_LAT`` is 8 cycles. With ``m_axis_tready_i`` high since the start,
 the packet's first beat is offered in cycle ``t + 8`` and one beat follows
 every cycle. Back-to-back packets leave with no idle cycle between them when
-the pacer allows, across sections, classes and symbols as well.
+the pacer allows, across sections, classes and symbols as well, except for
+the pauses below.
 
 The scheduler reads each section's descriptor ahead of its packets, at most
 one read in every second cycle and none in a cycle in which a UL C-plane
 frame is looked up in the UL contexts (``st_req`` with ``ul`` set, Uplink
 unit interfaces). Where single-packet sections of one or two PRBs start
 every second cycle, each such lookup can therefore delay a start by one
-cycle. Starts also pause while the scheduler chooses afresh after a symbol
-stops being eligible, or after a new deadline table. A new MTU holds starts
-for two cycles, in which the packet offered is resized. A symbol that
-turns eligible with a class ahead of the sections already taken does not
-pause starts. Those sections go first while its classes are taken, and any
-of them that has not ended by the 16th cycle after the change is given back
-in that cycle, which pauses starts as above.
+cycle. A new MTU holds starts for two cycles, in which the packet offered
+is resized. A section dropped at its deadline holds starts for two cycles.
+
+Starts also pause while the scheduler gives back the sections it has taken
+and chooses afresh. It does so in three cases only.
+
+- A symbol with sections taken loses its context (freed by expiry, an
+  overrun, a time step or a cleared ``CTRL.ENABLE``) in cycle ``f``. No
+  packet starts in cycles ``f + 1`` to ``f + 11``.
+- A set with another deadline table becomes active in cycle ``a``. No packet
+  starts in cycles ``a`` to ``a + 27``.
+- The sections kept through a reorder (below) are given back in cycle ``g``.
+  No packet starts in cycles ``g`` to ``g + 10``.
+
+A pause is thus at most 11 cycles, or 28 after a new deadline table. Each UL
+C-plane lookup in a pause can lengthen it by one cycle, as above, and a
+symbol that turns eligible in its first cycles by up to two. A symbol that
+drains has no sections taken and causes no pause.
+
+A symbol that turns eligible with a class ahead of the sections already
+taken does not pause starts. Those sections go first while its classes are
+taken, and any of them that has not ended by the 16th cycle after the change
+is given back in that cycle.
 
 The scheduler sees a change of eligibility, of a context or of the deadline
 table within ``UL_CHOICE_LAT = 16`` cycles. The order of two packets is free

@@ -325,15 +325,19 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   holds `m_axis_tready_i` low, the frames held back leave back to back, and a
   window can carry up to one largest frame plus 512 bytes more. A MAC that
   stalls its transmit side must buffer that burst.
-- A set with another UL deadline table makes the UL scheduler give back
-  every section it has read ahead and sort the table again, which leaves the
-  transmit port idle for about 29 cycles (estimated from the RTL, not
-  measured). A symbol that loses its context while its sections are read
-  ahead does the same. The UL contexts answer one descriptor read every
-  second cycle and none in a cycle with a UL C-plane lookup, so each lookup
-  during a drain of one-packet sections of 1 or 2 PRBs can cost one idle
-  cycle (4 cycles over 64 packets with the port busy in 5% of cycles, in
-  the unit bench). Both are allowed by the specification.
+- UL packets do not always leave back to back. A set with another UL
+  deadline table makes the UL scheduler give back every section it has read
+  ahead and sort the table again, which holds starts for 28 cycles, and a
+  symbol that loses its context while its sections are read ahead holds
+  them for 11 (`doc/interface.rst`, Uplink, Scheduling, for these and the
+  cases that lengthen them). These figures are read from the RTL and were
+  seen in traces of the unit bench's table-change and context-loss cases;
+  no test asserts them. A section dropped at its deadline holds starts for
+  two cycles. The UL contexts answer one descriptor read every second cycle
+  and none in a cycle with a UL C-plane lookup, so each lookup during a
+  drain of one-packet sections of 1 or 2 PRBs can cost one idle cycle (4
+  cycles over 64 packets with the port busy in 5% of cycles, in the unit
+  bench). All are allowed by the specification.
 - The UL scheduler's unit bench takes `max_pkt_prbs` and a context's
   liveness in the cycle a start is reported, one cycle after the start. A
   test that changes the MTU, or frees a context, in the cycle after a start
@@ -352,11 +356,6 @@ and the gate-level run of the core in `doc/test_plan.rst`.
   counts skipped symbols under the active set and does not model that those
   of a later slot follow a waiting set. The tests that step with a set
   waiting change only the layer count, so their count does not depend on it.
-- Read from the RTL and not simulated: the ingress makes check 1 against the
-  EtherType and MTU of the set active in the cycle after a frame's first
-  beat, where the specification says the cycle of the first beat. Only a
-  frame whose first beat comes in the cycle before a new set becomes active
-  is affected.
 - The egress assertion `PacketFits` bounds a packet by the package's
   `MAX_PRB` and not by the build's `MAX_PRB_P`, so at 64 PRBs it is looser
   than it could be.
