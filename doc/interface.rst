@@ -878,8 +878,8 @@ and chooses afresh. It does so in three cases only.
 
 A pause is thus at most 11 cycles, or 28 after a new deadline table. Each UL
 C-plane lookup in a pause can lengthen it by one cycle, as above, and a
-symbol that turns eligible in its first cycles by up to two. A symbol that
-drains has no sections taken and causes no pause.
+symbol that turns eligible during it by up to two. A symbol that drains has
+no sections taken and causes no pause.
 
 A symbol that turns eligible with a class ahead of the sections already
 taken does not pause starts. Those sections go first while its classes are
